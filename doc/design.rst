@@ -279,3 +279,172 @@ The sink uses the same name with ``_i``. The top connects them by name.
    * - tagpipe, mshr to mem
      - ``events`` (``events_t``)
      - One-cycle event pulses, ORed in the top, counted by the registers.
+
+Tracking and back-invalidation
+------------------------------
+
+``bxw_binv`` holds ``Cfg.Jobs`` jobs. A job records its line address, its set,
+whether it was created by a store or atomic (a store job) or by an eviction,
+and two SM vectors: the SMs still to be sent an invalidation and the SMs still
+to acknowledge. A job is live while either vector is not zero. A job whose
+vectors have both reached zero is dead. It is freed, and its index broadcast
+on ``job_done``, on the next edge, whatever T3 does in that cycle. A freed
+index is kept out of the free list for four cycles, so an operation that found
+it in the T2 lookup is past T3 before it can be reused. T3 also confirms every
+index against the live table (live and same line), so a stale index is never
+merged into.
+
+Capacity is reserved in classes. A store or atomic takes an issue credit at
+the ingress (``Cfg.IssueCredits``), which covers one job and one held
+response. Eviction jobs are limited to ``Cfg.EvictJobs`` and are checked at
+T3. Reads that must wait for a job take one of ``Cfg.ReadHolds`` held slots,
+also checked at T3. The table therefore never overflows:
+``Cfg.Jobs = Cfg.IssueCredits + Cfg.EvictJobs`` and
+``Cfg.HeldResps = Cfg.IssueCredits + Cfg.ReadHolds``.
+
+The tag pipeline issues at most one job command (``job_cmd_t``) per operation
+at T3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation at T3
+     - Job command
+   * - Store or atomic performed on a line with sharers other than the writer,
+       no live job for the line
+     - ``create``, ``store``, the other sharers in ``sms``, ``hold``. Needs
+       the issue credit of the request.
+   * - Store or atomic performed on a line with a live job
+     - Merge into the live job with the other sharers (``bxw_binv`` adds only
+       SMs in neither vector), ``hold``.
+   * - Read performed on a line with a live job
+     - Merge with ``sms`` zero, ``hold`` and ``hold_read``. Delivered
+       untracked. Replayed (ingress) when no read slot is offered.
+   * - Allocation whose victim has sharers, no live job for the victim line
+     - ``create`` with the victim's sharers, not ``store``, no hold. Replayed
+       when no eviction job is offered.
+   * - Allocation whose victim line has a live job
+     - Merge with the victim's sharers, no hold.
+
+Sharer bits leave a way only in the cycle in which the same bits are named in
+``sms`` of a job command for that line (an assertion checks this), so every
+tracked copy is covered by the sharer vector or by a live job until its
+acknowledge.
+
+A held response is answered by ``bxw_data`` as usual, but with ``hold`` set
+the response goes to ``bxw_binv`` (``held_write``) instead of the router. The
+slot is released to the router once its response has arrived and its job is
+dead. Releasing a store or atomic slot returns the issue credit. Releasing a
+read slot, and freeing an eviction job, pulse ``unblock``.
+
+An allocation names in ``mshr_alloc_t`` the live job of its victim line
+(``wait_victim``) and the live job of its own line (``wait_own``). The AR of
+the MSHR waits until ``job_done`` has been seen for both. A ``job_done`` in
+the cycle of the allocation clears the wait at once.
+
+When a store job dies, ``bxw_binv`` sends a job-done operation
+(``OpJobDone`` with the line and set) into T1, behind MSHR operations and
+ahead of the ingress. At T3 it clears inv pending of the line when the line is
+resident and has no live job, so a later job of the line keeps the bit.
+
+Invalidations are chosen per SM from the jobs whose send bit for that SM is
+set, and one is sent per SM and cycle when the SM has a link credit and a
+token. Acknowledges and credit returns are taken every cycle.
+
+Region monitor and victim filters
+---------------------------------
+
+``bxw_share`` follows the tag pipeline stage by stage. It reads its monitor
+RAM at T1 with the region of the accepted operation, compares at T2, and
+presents the mode of the region (forced window, then ``POLICY``, then the
+monitor) at T3. A read, write or atomic from the ingress that leaves T3
+without a replay updates the entry of its region at T4. The unit keeps its own
+forwarding from T4 and from the word written in the previous cycle, and it
+moves its stage registers with the same ``t2_move`` and ``advance`` enables as
+the tag pipeline.
+
+The two victim write filters are flop vectors of ``Cfg.FilterBits`` bits
+indexed by a hash of the line address. A store or atomic performed at T3 sets
+its bit in the current filter, and the filters rotate when ``epoch_o``
+advances. T3 checks a victim fill combinationally against both filters and
+``epoch_o``.
+
+Victim fills and exclusive lines
+--------------------------------
+
+A victim fill at T3 is dropped for the reasons in the interface
+specification. The MSHR CAM and a write tracker CAM on the same T2 line give
+the in-flight cases, corrected for an allocation in T4 whose own line or
+victim line is the fill's line. A kept fill of a resident line writes its
+sector (``DataWrite`` with every mask bit, answered ``RspVictimAck``) and sets
+it valid and clean. A fill of an absent line takes an invalid way, or else a
+clean way without sharers, inv pending or busy, retags it with the region
+mode, and writes the sector. Nothing else is written.
+
+A read hit on an exclusive line without sharers is delivered with ``hint``
+and the epoch, and a clean sector is cleared. The fill-done pass and target
+replays never clear a sector.
+
+Additional signals
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source to sink
+     - Signals
+     - Meaning
+   * - tagpipe to binv
+     - ``job_cam_line``, ``victim_cam_line`` (T2), with ``job_cam_hit``,
+       ``job_cam_index``, ``victim_cam_hit``, ``victim_cam_index`` back
+     - Combinational lookup of live jobs by line.
+   * - tagpipe to binv
+     - ``job_status_index``, ``victim_status_index`` (T3), with
+       ``job_status``, ``victim_status`` (``job_status_t``) back
+     - Live state of the looked-up jobs from the registered table.
+   * - binv to tagpipe
+     - ``job_ok``, ``job_index``, ``evict_job_ok``, ``held_index``,
+       ``read_hold_ok``
+     - Registered offers. ``job_index`` and ``held_index`` are free
+       entries. ``evict_job_ok`` and ``read_hold_ok`` are true while at
+       least one eviction job or eight read slots remain after the
+       allocation of the current cycle.
+   * - tagpipe to binv
+     - ``job_valid``, ``job_cmd`` (``job_cmd_t``)
+     - One job command at T3.
+   * - binv to tagpipe
+     - ``jobdone_valid``, ``jobdone_op`` (``op_t``), with ``jobdone_ready``
+       back
+     - Job-done operation into T1.
+   * - binv to mshr, tagpipe
+     - ``job_done_valid``, ``job_done_index``
+     - A job died and was freed.
+   * - binv to mshr
+     - ``target_hold_ok``
+     - At least four read slots are free. The MSHR injects a target only
+       while it is high.
+   * - data to binv
+     - ``held_valid``, ``held_index``, ``held_sm``, ``held_rsp``
+     - A response of a held command. Always accepted.
+   * - binv to resp
+     - ``rsp_valid``, ``rsp_sm``, ``rsp``, with ``rsp_ready`` back
+     - Released held responses.
+   * - binv to ingress
+     - ``credit_return`` (1 bit)
+     - A store or atomic slot was released. Added to the tag pipeline's
+       count in the top.
+   * - binv to tagpipe
+     - ``low_budget``
+     - Registered. Some SM has fewer tokens than ``LOW_MARK``, or fewer than
+       four jobs are free.
+   * - mshr to tagpipe
+     - ``tracker_cam_hit``
+     - A write tracker entry holds the T2 line (``cam_line``).
+   * - tagpipe to share
+     - ``lookup_valid``, ``lookup_region`` (T1), ``t2_move``, ``advance``,
+       ``update_valid``, ``update_sm`` (T3), with ``mode`` (T3) back
+     - Region mode for the operation in T3, and the monitor update.
+   * - tagpipe to share
+     - ``mark_valid``, ``mark_line`` (T3), ``check_line``, ``check_epoch``
+       (T3), with ``check_drop`` back
+     - Victim write filters.

@@ -44,8 +44,8 @@ module bxw_ingress
   localparam int unsigned HazardLineBits = 16;
   localparam int unsigned ReplayCountWidth = $clog2(Cfg.ReplayDepth + 1);
   localparam int unsigned PendingWidth = ReplayCountWidth + 1;
-  localparam int unsigned CreditWidth = $clog2(Cfg.HeldResps + 1);
-  localparam int unsigned CreditSumWidth = CreditWidth + 1;
+  localparam int unsigned CreditWidth = $clog2(Cfg.IssueCredits + 1);
+  localparam int unsigned CreditSumWidth = CreditWidth > CreditReturnWidth ? CreditWidth + 1 : CreditReturnWidth + 1;
   localparam int unsigned ReqWidth = $bits(req_t);
 
   logic                        intake_enable_q;
@@ -276,7 +276,7 @@ module bxw_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_count_q <= CreditWidth'(Cfg.HeldResps);
+      credit_count_q <= CreditWidth'(Cfg.IssueCredits);
     end else begin
       credit_count_q <= CreditWidth'(CreditSumWidth'(credit_count_q) -
                                      CreditSumWidth'(credits_taken) +
@@ -315,10 +315,10 @@ module bxw_ingress
   else $error("bxw_ingress: replay without retire");
 
   credits_never_exceed_reset_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit_count_q) <= Cfg.HeldResps)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit_count_q) <= Cfg.IssueCredits)
   else
     $error(
-        "bxw_ingress: %0d issue credits, more than %0d", $sampled(credit_count_q), Cfg.HeldResps
+        "bxw_ingress: %0d issue credits, more than %0d", $sampled(credit_count_q), Cfg.IssueCredits
     );
 
   stores_carry_credit :

@@ -241,17 +241,15 @@ module bxw_regs
   // counters
   logic [CounterWidth-1:0] counter_q[Counters];
   logic [HalfWidth-1:0] snapshot_q[Counters];
-  logic [Counters-1:0] counter_event;
+  logic [SmIdWidth:0] counter_step[Counters];
   logic counter_clear;
 
-  assign counter_event = {
-    events_i.writeback,
-    events_i.victim_dropped,
-    events_i.victim_kept,
-    events_i.back_inv,
-    events_i.miss,
-    events_i.hit
-  };
+  assign counter_step[0] = (SmIdWidth + 1)'(events_i.hit);
+  assign counter_step[1] = (SmIdWidth + 1)'(events_i.miss);
+  assign counter_step[2] = events_i.back_inv;
+  assign counter_step[3] = (SmIdWidth + 1)'(events_i.victim_kept);
+  assign counter_step[4] = (SmIdWidth + 1)'(events_i.victim_dropped);
+  assign counter_step[5] = (SmIdWidth + 1)'(events_i.writeback);
   assign counter_clear = write && index == word(RegCtrl) && apb_pwdata_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,9 +265,7 @@ module bxw_regs
       end
     end else begin
       for (int i = 0; i < Counters; i++) begin
-        if (counter_event[i]) begin
-          counter_q[i] <= counter_q[i] + 1'b1;
-        end
+        counter_q[i] <= counter_q[i] + CounterWidth'(counter_step[i]);
       end
       for (int i = 0; i < Counters; i++) begin
         if (read && in_counters && !counter_high && counter_index == 3'(i)) begin

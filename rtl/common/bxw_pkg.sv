@@ -15,6 +15,9 @@ package bxw_pkg;
     int unsigned Trackers;
     int unsigned PoolEntries;
     int unsigned Jobs;
+    int unsigned EvictJobs;
+    int unsigned IssueCredits;
+    int unsigned ReadHolds;
     int unsigned HeldResps;
     int unsigned LinkCredits;
     int unsigned ReplayDepth;
@@ -37,7 +40,10 @@ package bxw_pkg;
       Trackers: 128,
       PoolEntries: 32,
       Jobs: 32,
-      HeldResps: 32,
+      EvictJobs: 8,
+      IssueCredits: 24,
+      ReadHolds: 16,
+      HeldResps: 40,
       LinkCredits: 8,
       ReplayDepth: 8,
       SmQueueDepth: 2,
@@ -59,7 +65,10 @@ package bxw_pkg;
       Trackers: 64,
       PoolEntries: 16,
       Jobs: 16,
-      HeldResps: 16,
+      EvictJobs: 4,
+      IssueCredits: 12,
+      ReadHolds: 8,
+      HeldResps: 20,
       LinkCredits: 8,
       ReplayDepth: 8,
       SmQueueDepth: 2,
@@ -107,6 +116,7 @@ package bxw_pkg;
   localparam int unsigned MaxPoolIdWidth = 5;
   localparam int unsigned MaxWbIdWidth = 4;
   localparam int unsigned MaxTrackerIdWidth = 7;
+  localparam int unsigned MaxHeldIdWidth = 6;
   localparam int unsigned MaxLineTagWidth = LineAddrWidth - 8;
 
   // derived widths of one build
@@ -282,7 +292,9 @@ package bxw_pkg;
     logic [ReqTagWidth-1:0]    tag;
     logic [SectorIdxWidth-1:0] sector;
     logic                      credit;
-    logic [11:0]               spare;
+    logic                      system;
+    logic                      hint;
+    logic [9:0]                spare;
   } fill_target_t;
 
   localparam int unsigned FillTargetWidth = $bits(fill_target_t);
@@ -300,6 +312,8 @@ package bxw_pkg;
     rsp_t                      rsp;
     logic [MaxWbIdWidth-1:0]   wb;
     logic [Sectors-1:0]        readout_sectors;
+    logic                      hold;
+    logic [MaxHeldIdWidth-1:0] held;
   } data_cmd_t;
 
   // miss status holding register records
@@ -329,6 +343,10 @@ package bxw_pkg;
     target_t                      target;
     logic                         store_data;
     logic [SectorBits-1:0]        data;
+    logic                         wait_victim;
+    logic [JobIdWidth-1:0]        wait_victim_job;
+    logic                         wait_own;
+    logic [JobIdWidth-1:0]        wait_own_job;
   } mshr_alloc_t;
 
   typedef struct packed {
@@ -344,6 +362,24 @@ package bxw_pkg;
     logic                     full;
     logic [LineAddrWidth-1:0] line;
   } mshr_status_t;
+
+  // back-invalidation job commands from T3
+  typedef struct packed {
+    logic                      create;
+    logic [JobIdWidth-1:0]     index;
+    logic [LineAddrWidth-1:0]  line;
+    logic [MaxSetIdWidth-1:0]  set;
+    logic                      store;
+    logic [MaxSm-1:0]          sms;
+    logic                      hold;
+    logic                      hold_read;
+    logic [MaxHeldIdWidth-1:0] held;
+  } job_cmd_t;
+
+  typedef struct packed {
+    logic                     live;
+    logic [LineAddrWidth-1:0] line;
+  } job_status_t;
 
   // fill and write-back data paths
   typedef struct packed {
@@ -361,14 +397,14 @@ package bxw_pkg;
 
   // events counted in the register file
   typedef struct packed {
-    logic hit;
-    logic miss;
-    logic back_inv;
-    logic victim_kept;
-    logic victim_dropped;
-    logic writeback;
-    logic writeback_error;
-    logic fill_error;
+    logic                 hit;
+    logic                 miss;
+    logic [SmIdWidth:0]   back_inv;
+    logic                 victim_kept;
+    logic                 victim_dropped;
+    logic                 writeback;
+    logic                 writeback_error;
+    logic                 fill_error;
   } events_t;
 
   // set hash

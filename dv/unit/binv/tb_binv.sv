@@ -1,0 +1,1545 @@
+module tb_binv;
+  import bxw_pkg::*;
+
+  localparam cfg_t Cfg = CfgDefault;
+  localparam int Jobs = Cfg.Jobs;
+  localparam int NumSm = Cfg.NumSm;
+  localparam int Slots = Cfg.HeldResps;
+  localparam int LineCount = Cfg.Jobs + 16;
+  localparam int TagCount = 1 << ReqTagWidth;
+
+  // rules of the unit that the model follows
+  localparam int Quarantine = 4;
+  localparam int ReadMargin = 8;
+  localparam int TargetMargin = 4;
+  localparam int LowJobs = 4;
+
+  // bounds of the liveness checks
+  localparam int FreeLimit = 4 * Cfg.Jobs;
+  localparam int ReleaseLimit = Cfg.HeldResps + 8;
+  localparam int DrainLimit = 20000;
+
+  logic                             clk;
+  logic                             rst_n;
+  logic        [ LineAddrWidth-1:0] job_cam_line;
+  logic                             job_cam_hit;
+  logic        [    JobIdWidth-1:0] job_cam_index;
+  logic        [ LineAddrWidth-1:0] victim_cam_line;
+  logic                             victim_cam_hit;
+  logic        [    JobIdWidth-1:0] victim_cam_index;
+  logic        [    JobIdWidth-1:0] job_status_index;
+  job_status_t                      job_status;
+  logic        [    JobIdWidth-1:0] victim_status_index;
+  job_status_t                      victim_status;
+  logic                             job_ok;
+  logic        [    JobIdWidth-1:0] job_index;
+  logic                             evict_job_ok;
+  logic        [MaxHeldIdWidth-1:0] held_index;
+  logic                             read_hold_ok;
+  logic                             target_hold_ok;
+  logic                             job_valid;
+  job_cmd_t                         job_cmd;
+  logic                             job_done_valid;
+  logic        [    JobIdWidth-1:0] job_done_index;
+  logic                             jobdone_valid;
+  op_t                              jobdone_op;
+  logic                             jobdone_ready;
+  logic                             held_valid;
+  logic        [MaxHeldIdWidth-1:0] held_slot;
+  logic        [     SmIdWidth-1:0] held_sm;
+  rsp_t                             held_rsp;
+  logic                             rsp_valid;
+  logic        [     SmIdWidth-1:0] rsp_sm;
+  rsp_t                             rsp;
+  logic                             rsp_ready;
+  logic                             credit_return;
+  logic                             unblock;
+  logic                             inv_valid           [NumSm];
+  inv_t                             inv                 [NumSm];
+  logic                             inv_credit          [NumSm];
+  logic                             ack_valid           [NumSm];
+  ack_t                             ack                 [NumSm];
+  logic        [              15:0] budget;
+  logic        [              15:0] window;
+  logic        [              15:0] low_mark;
+  logic                             low_budget;
+  logic        [       SmIdWidth:0] back_inv_count;
+
+  bxw_binv #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .job_cam_line_i       (job_cam_line),
+      .job_cam_hit_o        (job_cam_hit),
+      .job_cam_index_o      (job_cam_index),
+      .victim_cam_line_i    (victim_cam_line),
+      .victim_cam_hit_o     (victim_cam_hit),
+      .victim_cam_index_o   (victim_cam_index),
+      .job_status_index_i   (job_status_index),
+      .job_status_o         (job_status),
+      .victim_status_index_i(victim_status_index),
+      .victim_status_o      (victim_status),
+      .job_ok_o             (job_ok),
+      .job_index_o          (job_index),
+      .evict_job_ok_o       (evict_job_ok),
+      .held_index_o         (held_index),
+      .read_hold_ok_o       (read_hold_ok),
+      .target_hold_ok_o     (target_hold_ok),
+      .job_valid_i          (job_valid),
+      .job_cmd_i            (job_cmd),
+      .job_done_valid_o     (job_done_valid),
+      .job_done_index_o     (job_done_index),
+      .jobdone_valid_o      (jobdone_valid),
+      .jobdone_op_o         (jobdone_op),
+      .jobdone_ready_i      (jobdone_ready),
+      .held_valid_i         (held_valid),
+      .held_index_i         (held_slot),
+      .held_sm_i            (held_sm),
+      .held_rsp_i           (held_rsp),
+      .rsp_valid_o          (rsp_valid),
+      .rsp_sm_o             (rsp_sm),
+      .rsp_o                (rsp),
+      .rsp_ready_i          (rsp_ready),
+      .credit_return_o      (credit_return),
+      .unblock_o            (unblock),
+      .inv_valid_o          (inv_valid),
+      .inv_o                (inv),
+      .inv_credit_i         (inv_credit),
+      .ack_valid_i          (ack_valid),
+      .ack_i                (ack),
+      .budget_i             (budget),
+      .window_i             (window),
+      .low_mark_i           (low_mark),
+      .low_budget_o         (low_budget),
+      .back_inv_count_o     (back_inv_count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // reference model of the jobs, kept from the commands, acknowledges and
+  // the invalidations seen on the links
+  bit                       job_live_valid    [ Jobs];
+  bit                       job_store         [ Jobs];
+  logic [LineAddrWidth-1:0] job_line          [ Jobs];
+  logic [MaxSetIdWidth-1:0] job_set           [ Jobs];
+  logic [        NumSm-1:0] job_send          [ Jobs];
+  logic [        NumSm-1:0] job_ack           [ Jobs];
+  int                       job_serial        [ Jobs];
+  int                       job_dead_from     [ Jobs];
+  int                       job_stuck         [ Jobs];
+  int                       index_free_from   [ Jobs];
+  bit                       index_evict       [ Jobs];
+  int                       send_wait         [ Jobs] [   NumSm];
+  int                       serial_dead       [int];
+  int                       serial_freed      [int];
+  int                       next_serial;
+
+  // held slots
+  bit                       slot_used         [Slots];
+  bit                       slot_read         [Slots];
+  int                       slot_serial       [Slots];
+  bit                       slot_sent         [Slots];
+  bit                       slot_arrived      [Slots];
+  int                       slot_arrived_from [Slots];
+  int                       slot_due          [Slots];
+  bit                       slot_out          [Slots];
+  int                       slot_wait         [Slots];
+  logic [    SmIdWidth-1:0] slot_sm           [Slots];
+  rsp_t                     slot_rsp          [Slots];
+  bit                       tag_busy          [NumSm] [TagCount];
+  int                       read_used;
+  int                       store_outstanding;
+
+  // links and budget
+  int                       credit            [NumSm];
+  int                       token             [NumSm];
+  int                       window_sent       [NumSm];
+  int                       window_start;
+  int                       window_length;
+  int                       window_budget;
+  bit                       low_expected;
+
+  // l1 of every sm
+  typedef struct {
+    int job;
+    int due;
+  } l1_inv_t;
+  typedef struct {
+    int arrived;
+    int due;
+  } l1_credit_t;
+  l1_inv_t    l1_invs       [NumSm] [$];
+  l1_credit_t l1_credits    [NumSm] [$];
+  int         l1_buffer     [NumSm];
+  bit         l1_ack_on     [NumSm];
+  bit         l1_credit_on  [NumSm];
+  bit         forced_ack    [NumSm];
+  int         forced_ack_job[NumSm];
+  bit         forced_credit [NumSm];
+
+  // expected outputs still to come
+  typedef struct {
+    logic [LineAddrWidth-1:0] line;
+    logic [MaxSetIdWidth-1:0] set;
+  } jobdone_t;
+  jobdone_t                     jobdone_expected      [        $];
+  int                           unblock_due           [        $];
+  int                           credit_due            [        $];
+
+  // what the last cycle showed
+  bit                           done_seen;
+  int                           done_index;
+  bit                           rsp_taken;
+  int                           rsp_slot;
+  bit                           rsp_stalled;
+  rsp_t                         rsp_last;
+  logic     [    SmIdWidth-1:0] rsp_sm_last;
+
+  // stimulus settings
+  int                           command_percent;
+  int                           ack_delay_max;
+  int                           credit_delay_max;
+  int                           held_delay_max;
+  int                           late_held_percent;
+  int                           rsp_ready_percent;
+  int                           jobdone_ready_percent;
+  int                           settings_churn;
+  int                           weight_store_create;
+  int                           weight_evict_create;
+  int                           weight_store_merge;
+  int                           weight_read;
+  int                           weight_evict_merge;
+  bit                           traffic_on;
+  bit                           arrivals_on;
+  logic     [LineAddrWidth-1:0] lines                 [LineCount];
+
+  typedef struct {
+    bit                       valid;
+    bit                       create;
+    bit                       store;
+    logic [LineAddrWidth-1:0] line;
+    logic [NumSm-1:0]         sms;
+    bit                       hold;
+    bit                       hold_read;
+    int                       job;
+  } plan_t;
+  plan_t plan;
+
+  int    cycle;
+  int    errors;
+  bit    in_reset;
+  int    reset_left;
+  bit    reset_busy;
+  bit    release_create;
+  event  cycle_done;
+
+  // events that the run must reach
+  int    commands;
+  int    creates;
+  int    merges;
+  int    sends;
+  int    acks;
+  int    releases;
+  int    jobdones;
+  int    cov_merge_keeps_alive;
+  int    cov_merge_into_death;
+  int    cov_create_with_death;
+  int    cov_create_on_dead_line;
+  int    cov_held_before_death;
+  int    cov_held_after_free;
+  int    cov_many_acks;
+  int    cov_credit_with_send;
+  int    cov_index_reused_early;
+  int    cov_out_of_tokens;
+  int    cov_out_of_credits;
+  int    cov_jobdone_full;
+  int    cov_read_hold_refused;
+  int    cov_evict_refused;
+  int    cov_low_budget;
+  int    cov_rsp_stall;
+  int    cov_window_one;
+  int    cov_reset_busy;
+  int    cov_create_first_cycle;
+  int    cov_table_full;
+  int    cov_waiter_served;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= 20) $fatal(1, "tb_binv: FAIL, stopped after %0d errors", errors);
+  endfunction
+
+  function automatic bit job_is_live(int j);
+    return job_live_valid[j] && (job_send[j] | job_ack[j]) != '0;
+  endfunction
+
+  function automatic bit line_live(logic [LineAddrWidth-1:0] line);
+    for (int j = 0; j < Jobs; j++) begin
+      if (job_is_live(j) && job_line[j] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit index_available(int j);
+    return !job_live_valid[j] && index_free_from[j] <= cycle;
+  endfunction
+
+  function automatic int available_jobs();
+    int count;
+    count = 0;
+    for (int j = 0; j < Jobs; j++) if (index_available(j)) count++;
+    return count;
+  endfunction
+
+  function automatic int evictions_in_use();
+    int count;
+    count = 0;
+    for (int j = 0; j < Jobs; j++) begin
+      if (job_live_valid[j] && !job_store[j]) count++;
+      else if (!job_live_valid[j] && index_evict[j] && index_free_from[j] > cycle) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int free_slots();
+    int count;
+    count = 0;
+    for (int h = 0; h < Slots; h++) if (!slot_used[h]) count++;
+    return count;
+  endfunction
+
+  function automatic bit sm_pending(int s);
+    for (int j = 0; j < Jobs; j++) if (job_live_valid[j] && job_send[j][s]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int random_live_job();
+    int candidates[$];
+    for (int j = 0; j < Jobs; j++) if (job_is_live(j)) candidates.push_back(j);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic int pick_free_line();
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      int k;
+      k = $urandom_range(LineCount - 1);
+      if (!line_live(lines[k])) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [NumSm-1:0] random_sms(bit nonzero);
+    logic [NumSm-1:0] sms;
+    int style;
+    style = $urandom_range(3);
+    sms   = '0;
+    if (style == 0) begin
+      sms[$urandom_range(NumSm-1)] = 1'b1;
+    end else if (style == 1) begin
+      for (int s = 0; s < NumSm; s++) sms[s] = $urandom_range(7) == 0;
+    end else if (style == 2) begin
+      for (int s = 0; s < NumSm; s++) sms[s] = 1'($urandom_range(1));
+    end else begin
+      for (int k = 0; k < 3; k++) sms[$urandom_range(NumSm-1)] = 1'b1;
+    end
+    if (nonzero && sms == '0) sms[$urandom_range(NumSm-1)] = 1'b1;
+    return sms;
+  endfunction
+
+  function automatic logic [SectorBits-1:0] random_sector();
+    logic [SectorBits-1:0] value;
+    for (int w = 0; w < SectorBits / 32; w++) value[w*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  // job model: the state of one cycle from that of the last one
+  task automatic advance_model();
+    int prev;
+    int j;
+    int ack_count[Jobs];
+    logic [NumSm-1:0] earlier[Jobs];
+    logic [NumSm-1:0] acked[Jobs];
+    prev = cycle - 1;
+
+    low_expected = available_jobs_at(prev) < LowJobs;
+    for (int s = 0; s < NumSm; s++) if (token[s] < int'(low_mark)) low_expected = 1'b1;
+
+    for (j = 0; j < Jobs; j++) begin
+      earlier[j] = job_send[j] | job_ack[j];
+      acked[j] = '0;
+      ack_count[j] = 0;
+    end
+
+    // invalidations chosen in the last cycle
+    for (int s = 0; s < NumSm; s++) begin
+      if (!inv_valid[s]) begin
+        if (sm_pending(s)) begin
+          if (credit[s] > 0 && token[s] > 0) fail($sformatf("sm %0d could send but did not", s));
+          if (credit[s] > 0 && token[s] == 0) cov_out_of_tokens++;
+          if (credit[s] == 0 && token[s] > 0) cov_out_of_credits++;
+        end
+        continue;
+      end
+      j = int'(inv[s].job);
+      if (j >= Jobs || !job_live_valid[j] || !job_send[j][s]) begin
+        fail($sformatf("invalidation of job %0d to sm %0d, which it does not owe", j, s));
+        continue;
+      end
+      if (inv[s].line != job_line[j])
+        fail($sformatf("invalidation of job %0d carries the wrong line", j));
+      if (credit[s] == 0 || token[s] == 0)
+        fail($sformatf("sm %0d sent without a credit or token", s));
+      if (credit[s] == 1 && inv_credit[s]) cov_credit_with_send++;
+      job_send[j][s] = 1'b0;
+      job_ack[j][s]  = 1'b1;
+      credit[s]--;
+      token[s]--;
+      window_sent[s]++;
+      sends++;
+      if (window_sent[s] > window_budget)
+        fail($sformatf("sm %0d over its budget in one window", s));
+      if (window_length == 1) cov_window_one++;
+      send_wait[j][s] = 0;
+      for (int k = 0; k < Jobs; k++) begin
+        if (job_live_valid[k] && job_send[k][s]) begin
+          send_wait[k][s]++;
+          if (send_wait[k][s] > Jobs) fail($sformatf("job %0d waits too long for sm %0d", k, s));
+        end
+      end
+      l1_invs[s].push_back('{job: j, due: cycle + $urandom_range(1, ack_delay_max)});
+      l1_credits[s].push_back('{arrived: cycle, due: cycle + $urandom_range(1, credit_delay_max)
+                              });
+      l1_buffer[s]++;
+      if (l1_buffer[s] > Cfg.LinkCredits)
+        fail($sformatf("l1 of sm %0d holds too many invalidations", s));
+    end
+
+    // acknowledges and credits of the last cycle
+    for (int s = 0; s < NumSm; s++) begin
+      if (ack_valid[s]) begin
+        j = int'(ack[s].job);
+        if (!job_live_valid[j] || !job_ack[j][s])
+          fail($sformatf("testbench acknowledged job %0d from sm %0d twice", j, s));
+        job_ack[j][s] = 1'b0;
+        acked[j][s]   = 1'b1;
+        ack_count[j]++;
+        acks++;
+      end
+      if (inv_credit[s]) begin
+        credit[s]++;
+        if (credit[s] > Cfg.LinkCredits)
+          fail($sformatf("testbench returned too many credits to sm %0d", s));
+      end
+    end
+    for (j = 0; j < Jobs; j++) if (ack_count[j] >= 4) cov_many_acks++;
+
+    // command of the last cycle
+    if (job_valid) begin
+      int slot;
+      j = int'(job_cmd.index);
+      commands++;
+      if (job_cmd.create) begin
+        for (int k = 0; k < Jobs; k++) begin
+          if (job_live_valid[k] && job_dead_from[k] >= 0 && job_dead_from[k] < cycle && earlier[k] == '0 &&
+              k != j) begin
+            if (job_line[k] == job_cmd.line) cov_create_on_dead_line++;
+          end
+          if (job_live_valid[k] && earlier[k] != '0 && (earlier[k] & ~acked[k]) == '0)
+            cov_create_with_death++;
+        end
+        if (index_free_from[j] == prev) cov_index_reused_early++;
+        job_live_valid[j] = 1'b1;
+        job_store[j]      = job_cmd.store;
+        job_line[j]       = job_cmd.line;
+        job_set[j]        = job_cmd.set;
+        job_send[j]       = job_cmd.sms[NumSm-1:0];
+        job_ack[j]        = '0;
+        job_serial[j]     = next_serial++;
+        job_dead_from[j]  = -1;
+        job_stuck[j]      = 0;
+        for (int s = 0; s < NumSm; s++) send_wait[j][s] = 0;
+        creates++;
+      end else begin
+        logic [NumSm-1:0] added;
+        added = job_cmd.sms[NumSm-1:0] & ~earlier[j];
+        job_send[j] |= added;
+        if ((earlier[j] & ~acked[j]) == '0 && acked[j] != '0) begin
+          if (added != '0) cov_merge_keeps_alive++;
+          else if (job_cmd.hold) cov_merge_into_death++;
+        end
+        merges++;
+      end
+      if (job_cmd.hold) begin
+        slot = int'(job_cmd.held);
+        slot_used[slot] = 1'b1;
+        slot_read[slot] = job_cmd.hold_read;
+        slot_serial[slot] = job_serial[j];
+        slot_sent[slot] = 1'b0;
+        slot_arrived[slot] = 1'b0;
+        slot_out[slot] = 1'b0;
+        slot_wait[slot] = 0;
+        slot_due[slot] = ($urandom_range(99) < late_held_percent) ?
+            cycle + 60 + $urandom_range(200) : cycle + $urandom_range(held_delay_max);
+        if (job_cmd.hold_read) read_used++;
+      end
+    end
+
+    // job freed in the last cycle
+    if (done_seen) begin
+      j = done_index;
+      job_live_valid[j] = 1'b0;
+      index_free_from[j] = prev + 1 + Quarantine;
+      index_evict[j] = !job_store[j];
+      serial_freed[job_serial[j]] = prev;
+      if (job_store[j]) begin
+        jobdone_expected.push_back('{line: job_line[j], set: job_set[j]});
+      end else begin
+        // an eviction job counts against its limit until its index is free again
+        unblock_due.push_back(prev + 1 + Quarantine);
+      end
+    end
+
+    // response from the data banks in the last cycle
+    if (held_valid) begin
+      int slot;
+      slot = int'(held_slot);
+      slot_arrived[slot] = 1'b1;
+      slot_arrived_from[slot] = cycle;
+      slot_sm[slot] = held_sm;
+      slot_rsp[slot] = held_rsp;
+      if (serial_dead.exists(slot_serial[slot]))
+        cov_held_after_free += serial_freed.exists(slot_serial[slot]);
+      else cov_held_before_death++;
+    end
+
+    // response taken in the last cycle
+    if (rsp_taken) begin
+      slot_used[rsp_slot] = 1'b0;
+      tag_busy[int'(slot_sm[rsp_slot])][slot_rsp[rsp_slot].tag] = 1'b0;
+      releases++;
+      if (slot_read[rsp_slot]) begin
+        read_used--;
+        unblock_due.push_back(cycle);
+      end else begin
+        credit_due.push_back(prev + 2);
+      end
+    end
+
+    // window boundary at the end of the last cycle
+    if (prev == window_start + window_length - 1) begin
+      window_start  = cycle;
+      window_length = int'(window);
+      window_budget = int'(budget);
+      for (int s = 0; s < NumSm; s++) begin
+        token[s] = window_budget;
+        window_sent[s] = 0;
+      end
+    end
+
+    // jobs that died
+    for (j = 0; j < Jobs; j++) begin
+      if (job_live_valid[j] && (job_send[j] | job_ack[j]) == '0 && job_dead_from[j] < 0) begin
+        job_dead_from[j] = cycle;
+        serial_dead[job_serial[j]] = cycle;
+      end
+    end
+
+    // the testbench must never make two live jobs of one line
+    for (j = 0; j < Jobs; j++) begin
+      for (int k = j + 1; k < Jobs; k++) begin
+        if (job_is_live(j) && job_is_live(k) && job_line[j] == job_line[k])
+          fail($sformatf("testbench made jobs %0d and %0d live on one line", j, k));
+      end
+    end
+  endtask
+
+  function automatic int available_jobs_at(int when);
+    int count;
+    count = 0;
+    for (int j = 0; j < Jobs; j++) if (!job_live_valid[j] && index_free_from[j] <= when) count++;
+    return count;
+  endfunction
+
+  // outputs that depend on the state alone, checked at the start of each cycle
+  task automatic check_state_outputs();
+    int count;
+
+    if (job_ok != (available_jobs() > 0))
+      fail($sformatf("job offer %0d with %0d free jobs", job_ok, available_jobs()));
+    if (job_ok && (int'(job_index) >= Jobs || !index_available(int'(job_index))))
+      fail($sformatf("offered job %0d is not free", job_index));
+    if (evict_job_ok != (evictions_in_use() < Cfg.EvictJobs))
+      fail($sformatf(
+           "eviction offer %0d with %0d evictions in use", evict_job_ok, evictions_in_use()));
+    if (read_hold_ok != (Cfg.ReadHolds - read_used >= ReadMargin))
+      fail($sformatf("read hold offer %0d with %0d read slots in use", read_hold_ok, read_used));
+    if (target_hold_ok != (Cfg.ReadHolds - read_used >= TargetMargin))
+      fail($sformatf("target hold offer %0d with %0d read slots in use", target_hold_ok, read_used
+           ));
+    if (free_slots() > 0 && (int'(held_index) >= Slots || slot_used[int'(held_index)]))
+      fail($sformatf("offered held slot %0d is not free", held_index));
+    if (low_budget != low_expected)
+      fail($sformatf("low budget %0d, expected %0d", low_budget, low_expected));
+    if (!read_hold_ok && target_hold_ok) cov_read_hold_refused++;
+    if (!evict_job_ok) cov_evict_refused++;
+    if (available_jobs() == 0) cov_table_full++;
+    if (low_budget) cov_low_budget++;
+
+    count = 0;
+    for (int s = 0; s < NumSm; s++) count += int'(inv_valid[s]);
+    if (int'(back_inv_count) != count)
+      fail($sformatf("invalidation count %0d for %0d sent", back_inv_count, count));
+
+    // credit returns and unblock pulses
+    if (credit_return) begin
+      if (credit_due.size() == 0) fail("credit returned with no store slot released");
+      else void'(credit_due.pop_front());
+      store_outstanding--;
+    end
+    if (credit_due.size() != 0 && credit_due[0] < cycle) begin
+      fail("store slot released without a credit return");
+      void'(credit_due.pop_front());
+    end
+    begin
+      bit expected;
+      expected = 1'b0;
+      for (int k = unblock_due.size() - 1; k >= 0; k--) begin
+        if (unblock_due[k] <= cycle) begin
+          expected = 1'b1;
+          unblock_due.delete(k);
+        end
+      end
+      if (unblock != expected) fail($sformatf("unblock %0d, expected %0d", unblock, expected));
+    end
+
+    // job freed this cycle
+    if (job_done_valid) begin
+      int j;
+      j = int'(job_done_index);
+      if (j >= Jobs || !job_live_valid[j] || job_is_live(j))
+        fail($sformatf("job %0d freed while not dead", j));
+    end
+    for (int j = 0; j < Jobs; j++) begin
+      if (job_live_valid[j] && !job_is_live(
+              j
+          ) && !(job_done_valid && int'(job_done_index) == j)) begin
+        if (!job_store[j] || jobdone_expected.size() < Jobs) job_stuck[j]++;
+        else cov_jobdone_full++;
+        if (job_stuck[j] > FreeLimit) begin
+          fail($sformatf("dead job %0d never freed", j));
+          job_stuck[j] = 0;
+        end
+      end
+    end
+
+    // job-done operations
+    if (jobdone_valid != (jobdone_expected.size() != 0))
+      fail($sformatf("job-done valid %0d with %0d expected", jobdone_valid, jobdone_expected.size()
+           ));
+    if (jobdone_valid && jobdone_expected.size() != 0) begin
+      op_t expected;
+      expected = '0;
+      expected.src = SrcMshr;
+      expected.op_type = OpJobDone;
+      expected.line = jobdone_expected[0].line;
+      expected.set = jobdone_expected[0].set;
+      if (jobdone_op != expected) fail("job-done operation differs from the store job that died");
+    end
+
+    // released responses
+    if (rsp_stalled) begin
+      if (!rsp_valid || rsp != rsp_last || rsp_sm != rsp_sm_last)
+        fail("released response changed while not taken");
+    end else if (rsp_valid) begin
+      int found;
+      found = -1;
+      for (int h = 0; h < Slots; h++) begin
+        if (slot_used[h] && slot_arrived[h] && !slot_out[h] && slot_sm[h] == rsp_sm &&
+            slot_rsp[h].tag == rsp.tag && slot_rsp[h].kind == rsp.kind) begin
+          found = h;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("released response sm %0d tag %0d matches no held response", rsp_sm, rsp.tag
+             ));
+      end else begin
+        int dead;
+        dead = serial_dead.exists(slot_serial[found]) ? serial_dead[slot_serial[found]] : cycle;
+        if (dead >= cycle || slot_arrived_from[found] >= cycle)
+          fail($sformatf("slot %0d released before its response and its job were done", found));
+        if (rsp.status != slot_rsp[found].status || rsp.tracked != slot_rsp[found].tracked ||
+            rsp.hint != slot_rsp[found].hint)
+          fail($sformatf("released response of slot %0d differs in its flags", found));
+        if (rsp.kind == RspReadData && (rsp.data != slot_rsp[found].data ||
+            (rsp.hint && rsp.epoch != slot_rsp[found].epoch)))
+          fail($sformatf("released read of slot %0d differs in its data", found));
+        if (rsp.kind == RspAtomic && rsp.data[63:0] != slot_rsp[found].data[63:0])
+          fail($sformatf("released atomic result of slot %0d differs", found));
+        slot_out[found] = 1'b1;
+        rsp_slot = found;
+      end
+    end
+
+    // slots that should be on their way out
+    for (int h = 0; h < Slots; h++) begin
+      if (slot_used[h] && slot_arrived[h] && !slot_out[h] && serial_freed.exists(
+              slot_serial[h]
+          ) && cycle > serial_freed[slot_serial[h]] + Quarantine + 1) begin
+        if (slot_wait[h] > ReleaseLimit) begin
+          fail($sformatf("slot %0d never released", h));
+          slot_wait[h] = 0;
+        end
+      end
+    end
+  endtask
+
+  // testbench side of a command, after its checks
+  task automatic issue(job_cmd_t command);
+    job_valid = 1'b1;
+    job_cmd   = command;
+    if (command.hold && !command.hold_read) store_outstanding++;
+  endtask
+
+  function automatic job_cmd_t new_command(bit create, int j, logic [LineAddrWidth-1:0] line);
+    job_cmd_t command;
+    command        = '0;
+    command.create = create;
+    command.index  = JobIdWidth'(j);
+    command.line   = line;
+    command.set    = set_hash(Cfg, line);
+    return command;
+  endfunction
+
+  task automatic random_command();
+    int draw;
+    int k;
+    int j;
+    job_cmd_t command;
+    draw = $urandom_range(weight_store_create + weight_evict_create + weight_store_merge + weight_read - 1 +
+                          weight_evict_merge);
+
+    if (draw < weight_store_create) begin
+      // store creating a job
+      if (store_outstanding >= Cfg.IssueCredits) return;
+      k = pick_free_line();
+      if (k < 0) return;
+      if (!job_ok) begin
+        fail("no job offered for a store that holds an issue credit");
+        return;
+      end
+      if (free_slots() == 0) fail("no held slot left for a store that holds an issue credit");
+      command       = new_command(1'b1, int'(job_index), lines[k]);
+      command.store = 1'b1;
+      command.sms   = MaxSm'(random_sms(1'b1));
+      command.hold  = 1'b1;
+      command.held  = held_index;
+      issue(command);
+    end else if (draw < weight_store_create + weight_evict_create) begin
+      // eviction creating a job
+      if (!evict_job_ok) return;
+      k = pick_free_line();
+      if (k < 0) return;
+      if (!job_ok) begin
+        fail("no job offered for an offered eviction");
+        return;
+      end
+      command     = new_command(1'b1, int'(job_index), lines[k]);
+      command.sms = MaxSm'(random_sms(1'b1));
+      issue(command);
+    end else if (draw < weight_store_create + weight_evict_create + weight_store_merge) begin
+      // store joining a job
+      if (store_outstanding >= Cfg.IssueCredits) return;
+      j = random_live_job();
+      if (j < 0) return;
+      command       = new_command(1'b0, j, job_line[j]);
+      command.store = 1'b1;
+      command.sms   = ($urandom_range(2) == 0) ? '0 : MaxSm'(random_sms(1'b0));
+      command.hold  = 1'b1;
+      command.held  = held_index;
+      issue(command);
+    end else if (draw < weight_store_create + weight_evict_create + weight_store_merge + weight_read) begin
+      // read waiting for a job, from the ingress or as an mshr target
+      bit target;
+      target = $urandom_range(3) == 0;
+      if (target ? !target_hold_ok : !read_hold_ok) return;
+      if (read_used >= Cfg.ReadHolds) begin
+        fail("read hold offered with every read slot in use");
+        return;
+      end
+      j = random_live_job();
+      if (j < 0) return;
+      command           = new_command(1'b0, j, job_line[j]);
+      command.hold      = 1'b1;
+      command.hold_read = 1'b1;
+      command.held      = held_index;
+      issue(command);
+    end else begin
+      // eviction of a line with a job
+      j = random_live_job();
+      if (j < 0) return;
+      command     = new_command(1'b0, j, job_line[j]);
+      command.sms = MaxSm'(random_sms(1'b0));
+      issue(command);
+    end
+  endtask
+
+  task automatic planned_command();
+    job_cmd_t command;
+    if (plan.create) begin
+      if (!job_ok) begin
+        fail("directed create found no job offered");
+        return;
+      end
+      // the create issued in the last cycle may have taken the planned line
+      if (line_live(plan.line)) begin
+        int k;
+        k = pick_free_line();
+        if (k < 0) begin
+          plan.valid = 1'b0;
+          return;
+        end
+        plan.line = lines[k];
+      end
+      command = new_command(1'b1, int'(job_index), plan.line);
+    end else begin
+      command = new_command(1'b0, plan.job, job_line[plan.job]);
+    end
+    command.store     = plan.store;
+    command.sms       = MaxSm'(plan.sms);
+    command.hold      = plan.hold;
+    command.hold_read = plan.hold_read;
+    command.held      = held_index;
+    issue(command);
+    plan.valid = 1'b0;
+  endtask
+
+  function automatic rsp_t random_response(bit read);
+    rsp_t response;
+    response        = '0;
+    response.status = ($urandom_range(19) == 0) ? StatusBusError : StatusOk;
+    response.data   = random_sector();
+    if (read) begin
+      response.kind    = RspReadData;
+      response.hint    = $urandom_range(3) == 0;
+      response.tracked = 1'b0;
+      response.epoch   = EpochWidth'({$urandom(), $urandom()});
+    end else begin
+      response.kind = ($urandom_range(1) == 1) ? RspAtomic : RspWriteAck;
+    end
+    return response;
+  endfunction
+
+  task automatic drive();
+    int candidates[$];
+
+    job_valid = 1'b0;
+    job_cmd = '0;
+    held_valid = 1'b0;
+
+    // l1 acknowledges and credit returns
+    for (int s = 0; s < NumSm; s++) begin
+      ack_valid[s]  = 1'b0;
+      ack[s]        = '0;
+      inv_credit[s] = 1'b0;
+      if (forced_ack[s]) begin
+        ack_valid[s] = 1'b1;
+        ack[s].job   = JobIdWidth'(forced_ack_job[s]);
+        for (int k = 0; k < l1_invs[s].size(); k++) begin
+          if (l1_invs[s][k].job == forced_ack_job[s]) begin
+            l1_invs[s].delete(k);
+            break;
+          end
+        end
+        forced_ack[s] = 1'b0;
+      end else if (l1_ack_on[s]) begin
+        int due[$];
+        for (int k = 0; k < l1_invs[s].size(); k++)
+        if (l1_invs[s][k].due <= cycle) due.push_back(k);
+        if (due.size() != 0) begin
+          int pick;
+          pick = due[$urandom_range(due.size()-1)];
+          ack_valid[s] = 1'b1;
+          ack[s].job = JobIdWidth'(l1_invs[s][pick].job);
+          l1_invs[s].delete(pick);
+        end
+      end
+      if (l1_credits[s].size() != 0 && l1_credits[s][0].arrived < cycle &&
+          (forced_credit[s] || (l1_credit_on[s] && l1_credits[s][0].due <= cycle))) begin
+        inv_credit[s] = 1'b1;
+        void'(l1_credits[s].pop_front());
+        l1_buffer[s]--;
+      end
+      forced_credit[s] = 1'b0;
+    end
+
+    // responses of held commands from the data banks
+    if (arrivals_on) begin
+      for (int h = 0; h < Slots; h++) begin
+        if (slot_used[h] && !slot_sent[h] && slot_due[h] <= cycle) candidates.push_back(h);
+      end
+    end
+    if (candidates.size() != 0) begin
+      int h;
+      int tag;
+      h = candidates[$urandom_range(candidates.size()-1)];
+      held_valid = 1'b1;
+      held_slot = MaxHeldIdWidth'(h);
+      held_sm = SmIdWidth'($urandom_range(NumSm - 1));
+      held_rsp = random_response(slot_read[h]);
+      tag = $urandom_range(TagCount - 1);
+      while (tag_busy[int'(held_sm)][tag]) tag = (tag + 1) % TagCount;
+      tag_busy[int'(held_sm)][tag] = 1'b1;
+      held_rsp.tag = ReqTagWidth'(tag);
+      slot_sent[h] = 1'b1;
+    end
+
+    rsp_ready = $urandom_range(99) < rsp_ready_percent;
+    jobdone_ready = $urandom_range(99) < jobdone_ready_percent;
+
+    // lookups, mostly of lines that have jobs
+    job_cam_line = lines[$urandom_range(LineCount-1)];
+    victim_cam_line = ($urandom_range(3) == 0) ? LineAddrWidth'({$urandom(), $urandom()}) :
+        lines[$urandom_range(LineCount-1)];
+    job_status_index = JobIdWidth'($urandom());
+    victim_status_index = JobIdWidth'($urandom_range(Jobs - 1));
+
+    // budget settings
+    if (settings_churn != 0 && $urandom_range(settings_churn - 1) == 0) begin
+      budget   = 16'($urandom_range(1, 6));
+      window   = 16'($urandom_range(1, 12));
+      low_mark = 16'($urandom_range(0, 4));
+    end
+
+    if (plan.valid) planned_command();
+    else if (traffic_on && $urandom_range(99) < command_percent) random_command();
+  endtask
+
+  // combinational outputs and handshakes, checked before the edge
+  task automatic sample ();
+    bit expected_hit;
+    int expected_index;
+
+    expected_hit   = 1'b0;
+    expected_index = 0;
+    for (int j = 0; j < Jobs; j++) begin
+      if (job_is_live(j) && job_line[j] == job_cam_line) begin
+        expected_hit   = 1'b1;
+        expected_index = j;
+      end
+    end
+    if (job_cam_hit != expected_hit || (expected_hit && int'(job_cam_index) != expected_index))
+      fail("job lookup result");
+
+    expected_hit   = 1'b0;
+    expected_index = 0;
+    for (int j = 0; j < Jobs; j++) begin
+      if (job_is_live(j) && job_line[j] == victim_cam_line) begin
+        expected_hit   = 1'b1;
+        expected_index = j;
+      end
+    end
+    if (victim_cam_hit != expected_hit || (expected_hit && int'(victim_cam_index) != expected_index))
+      fail("victim lookup result");
+
+    if (int'(job_status_index) < Jobs) begin
+      if (job_status.live != job_is_live(
+              int'(job_status_index)
+          ) || (job_status.live && job_status.line != job_line[int'(job_status_index)]))
+        fail($sformatf("status of job %0d", job_status_index));
+    end else if (job_status.live) begin
+      fail($sformatf("job %0d beyond the table reported live", job_status_index));
+    end
+    if (victim_status.live != job_is_live(
+            int'(victim_status_index)
+        ) || (victim_status.live && victim_status.line != job_line[int'(victim_status_index)]))
+      fail($sformatf("status of victim job %0d", victim_status_index));
+
+    done_seen = job_done_valid;
+    done_index = int'(job_done_index);
+    rsp_taken = rsp_valid && rsp_ready;
+    rsp_stalled = rsp_valid && !rsp_ready;
+    rsp_last = rsp;
+    rsp_sm_last = rsp_sm;
+    if (rsp_stalled) cov_rsp_stall++;
+    if (jobdone_valid && jobdone_ready && jobdone_expected.size() != 0) begin
+      void'(jobdone_expected.pop_front());
+      jobdones++;
+    end
+
+    for (int h = 0; h < Slots; h++) begin
+      if (slot_used[h] && slot_arrived[h] && !slot_out[h] && serial_freed.exists(
+              slot_serial[h]
+          ) && cycle > serial_freed[slot_serial[h]] + Quarantine + 1 && rsp_ready) begin
+        slot_wait[h]++;
+      end
+    end
+  endtask
+
+  task automatic check_quiet(string when);
+    bit any_inv;
+    any_inv = 1'b0;
+    for (int s = 0; s < NumSm; s++) any_inv |= inv_valid[s];
+    if (any_inv || rsp_valid || jobdone_valid || job_done_valid || credit_return || unblock || back_inv_count != '0)
+      fail($sformatf("outputs active %s", when));
+  endtask
+
+  task automatic reset_model();
+    for (int j = 0; j < Jobs; j++) begin
+      job_live_valid[j]  = 1'b0;
+      job_send[j]        = '0;
+      job_ack[j]         = '0;
+      job_dead_from[j]   = -1;
+      job_stuck[j]       = 0;
+      index_free_from[j] = 0;
+      index_evict[j]     = 1'b0;
+      for (int s = 0; s < NumSm; s++) send_wait[j][s] = 0;
+    end
+    for (int h = 0; h < Slots; h++) begin
+      slot_used[h] = 1'b0;
+      slot_out[h]  = 1'b0;
+    end
+    for (int s = 0; s < NumSm; s++) begin
+      for (int t = 0; t < TagCount; t++) tag_busy[s][t] = 1'b0;
+      credit[s]      = Cfg.LinkCredits;
+      token[s]       = int'(budget);
+      window_sent[s] = 0;
+      l1_invs[s].delete();
+      l1_credits[s].delete();
+      l1_buffer[s]     = 0;
+      forced_ack[s]    = 1'b0;
+      forced_credit[s] = 1'b0;
+    end
+    serial_dead.delete();
+    serial_freed.delete();
+    jobdone_expected.delete();
+    unblock_due.delete();
+    credit_due.delete();
+    read_used = 0;
+    store_outstanding = 0;
+    window_start = cycle;
+    window_length = int'(window);
+    window_budget = int'(budget);
+    low_expected = 1'b0;
+    done_seen = 1'b0;
+    rsp_taken = 1'b0;
+    rsp_stalled = 1'b0;
+    plan.valid = 1'b0;
+  endtask
+
+  task automatic idle_inputs();
+    job_valid           = 1'b0;
+    job_cmd             = '0;
+    held_valid          = 1'b0;
+    held_slot           = '0;
+    held_sm             = '0;
+    held_rsp            = '0;
+    rsp_ready           = 1'b0;
+    jobdone_ready       = 1'b0;
+    job_cam_line        = '0;
+    victim_cam_line     = '0;
+    job_status_index    = '0;
+    victim_status_index = '0;
+    for (int s = 0; s < NumSm; s++) begin
+      inv_credit[s] = 1'b0;
+      ack_valid[s]  = 1'b0;
+      ack[s]        = '0;
+    end
+  endtask
+
+  // one process runs the model every cycle, so its code exists once
+  initial begin : cycle_loop
+    forever begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      if (reset_left > 0) begin
+        if (!in_reset) begin
+          for (int j = 0; j < Jobs; j++) if (job_live_valid[j]) reset_busy = 1'b1;
+          rst_n = 1'b0;
+          in_reset = 1'b1;
+          idle_inputs();
+          #1;
+        end
+        check_quiet("in reset");
+        reset_left--;
+      end else if (in_reset) begin
+        rst_n = 1'b1;
+        in_reset = 1'b0;
+        reset_model();
+        check_state_outputs();
+        if (release_create) begin
+          if (!job_ok || !evict_job_ok) fail("no job offered in the first cycle after reset");
+          plan = '{
+              valid: 1'b1,
+              create: 1'b1,
+              store: 1'b0,
+              line: lines[$urandom_range(LineCount-1)],
+              sms: random_sms(1'b1),
+              hold: 1'b0,
+              hold_read: 1'b0,
+              job: 0
+          };
+        end
+        drive();
+        if (release_create && job_valid && job_cmd.create) cov_create_first_cycle++;
+      end else begin
+        advance_model();
+        check_state_outputs();
+        drive();
+      end
+      @(negedge clk);
+      if (!in_reset) sample ();
+      ->cycle_done;
+    end
+  end
+
+  task automatic step();
+    @(cycle_done);
+  endtask
+
+  // reset in the middle of whatever is running, then a create in the first cycle out of it
+  task automatic reset_now(int cycles, bit create_at_release);
+    reset_busy = 1'b0;
+    reset_left = cycles + 1;
+    release_create = create_at_release;
+    step();
+    while (in_reset) step();
+    if (reset_busy) cov_reset_busy++;
+  endtask
+
+  task automatic settle(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  function automatic bit model_empty();
+    for (int j = 0; j < Jobs; j++) if (job_live_valid[j]) return 1'b0;
+    for (int h = 0; h < Slots; h++) if (slot_used[h]) return 1'b0;
+    for (int s = 0; s < NumSm; s++) if (credit[s] != Cfg.LinkCredits) return 1'b0;
+    return jobdone_expected.size() == 0 && credit_due.size() == 0 && store_outstanding == 0;
+  endfunction
+
+  task automatic all_links_on();
+    for (int s = 0; s < NumSm; s++) begin
+      l1_ack_on[s] = 1'b1;
+      l1_credit_on[s] = 1'b1;
+    end
+  endtask
+
+  task automatic drain(string when);
+    int waited;
+    traffic_on  = 1'b0;
+    arrivals_on = 1'b1;
+    all_links_on();
+    rsp_ready_percent = 100;
+    jobdone_ready_percent = 100;
+    late_held_percent = 0;
+    waited = 0;
+    while (!model_empty() && waited < DrainLimit) begin
+      step();
+      waited++;
+    end
+    if (!model_empty()) fail($sformatf("jobs or slots left after draining %s", when));
+    settle(Quarantine + 4);
+    if (!job_ok || !evict_job_ok || !read_hold_ok || !target_hold_ok)
+      fail($sformatf("offers not back after %s", when));
+  endtask
+
+  function automatic void standard_settings();
+    command_percent       = 70;
+    ack_delay_max         = 12;
+    credit_delay_max      = 6;
+    held_delay_max        = 10;
+    late_held_percent     = 10;
+    rsp_ready_percent     = 70;
+    jobdone_ready_percent = 60;
+    settings_churn        = 0;
+    weight_store_create   = 30;
+    weight_evict_create   = 12;
+    weight_store_merge    = 20;
+    weight_read           = 28;
+    weight_evict_merge    = 10;
+  endfunction
+
+  task automatic random_phase(string name, int cycles);
+    traffic_on  = 1'b1;
+    arrivals_on = 1'b1;
+    all_links_on();
+    settle(cycles);
+    traffic_on = 1'b0;
+    $display("tb_binv: phase %s done at cycle %0d, %0d commands, %0d sends, %0d releases", name,
+             cycle, commands, sends, releases);
+  endtask
+
+  // wait until the model shows a condition, with a bound
+  task automatic wait_for_send(int j, int s);
+    int waited;
+    waited = 0;
+    while (!(job_live_valid[j] && job_ack[j][s]) && waited < 200) begin
+      step();
+      waited++;
+    end
+    if (!(job_live_valid[j] && job_ack[j][s]))
+      fail($sformatf("job %0d never sent to sm %0d", j, s));
+  endtask
+
+  task automatic create_job(logic [LineAddrWidth-1:0] line, logic [NumSm-1:0] sms, bit store,
+                            output int j);
+    plan = '{
+        valid: 1'b1,
+        create: 1'b1,
+        store: store,
+        line: line,
+        sms: sms,
+        hold: store,
+        hold_read: 1'b0,
+        job: 0
+    };
+    step();
+    j = int'(job_cmd.index);
+    step();
+  endtask
+
+  // a merge meets the last acknowledge of its job
+  task automatic directed_merge_meets_last_ack(bit adds, bit read);
+    int j;
+    int a;
+    int b;
+    a = $urandom_range(NumSm - 1);
+    b = (a + 1) % NumSm;
+    l1_ack_on[a] = 1'b0;
+    create_job(lines[0], NumSm'(1) << a, 1'b1, j);
+    wait_for_send(j, a);
+    step();
+    forced_ack[a] = 1'b1;
+    forced_ack_job[a] = j;
+    plan = '{
+        valid: 1'b1,
+        create: 1'b0,
+        store: !read,
+        line: lines[0],
+        sms: adds ? (NumSm'(1) << b) : (NumSm'(1) << a),
+        hold: 1'b1,
+        hold_read: read,
+        job: j
+    };
+    step();
+    l1_ack_on[a] = 1'b1;
+    settle(60);
+  endtask
+
+  // a create in the cycle that another job dies, then a create on the dead job's line
+  task automatic directed_create_meets_death();
+    int j;
+    int a;
+    a = $urandom_range(NumSm - 1);
+    l1_ack_on[a] = 1'b0;
+    create_job(lines[1], NumSm'(1) << a, 1'b0, j);
+    wait_for_send(j, a);
+    step();
+    forced_ack[a] = 1'b1;
+    forced_ack_job[a] = j;
+    plan = '{
+        valid: 1'b1,
+        create: 1'b1,
+        store: 1'b1,
+        line: lines[2],
+        sms: NumSm'(1) << ((a + 3) % NumSm),
+        hold: 1'b1,
+        hold_read: 1'b0,
+        job: 0
+    };
+    step();
+    plan = '{
+        valid: 1'b1,
+        create: 1'b1,
+        store: 1'b1,
+        line: lines[1],
+        sms: NumSm'(1) << ((a + 5) % NumSm),
+        hold: 1'b1,
+        hold_read: 1'b0,
+        job: 0
+    };
+    step();
+    l1_ack_on[a] = 1'b1;
+    settle(60);
+  endtask
+
+  // held responses that arrive before the death and after the free of their job
+  task automatic directed_held_timing();
+    int j;
+    int a;
+    a = $urandom_range(NumSm - 1);
+    l1_ack_on[a] = 1'b0;
+    late_held_percent = 100;
+    create_job(lines[3], NumSm'(1) << a, 1'b1, j);
+    late_held_percent = 0;
+    plan = '{
+        valid: 1'b1,
+        create: 1'b0,
+        store: 1'b0,
+        line: lines[3],
+        sms: '0,
+        hold: 1'b1,
+        hold_read: 1'b1,
+        job: j
+    };
+    step();
+    wait_for_send(j, a);
+    settle(20);
+    l1_ack_on[a] = 1'b1;
+    settle(300);
+  endtask
+
+  // every sm acknowledges one job in the same cycle
+  task automatic directed_all_acks();
+    int j;
+    int waited;
+    for (int s = 0; s < NumSm; s++) l1_ack_on[s] = 1'b0;
+    create_job(lines[4], '1, 1'b1, j);
+    waited = 0;
+    while (job_send[j] != '0 && waited < 400) begin
+      step();
+      waited++;
+    end
+    settle(2);
+    for (int s = 0; s < NumSm; s++) begin
+      if (job_ack[j][s]) begin
+        forced_ack[s] = 1'b1;
+        forced_ack_job[s] = j;
+      end
+    end
+    step();
+    all_links_on();
+    settle(60);
+  endtask
+
+  // a credit comes back in the cycle that the last credit is spent
+  task automatic directed_credit_with_send();
+    int a;
+    int job;
+    int waited;
+    a = $urandom_range(NumSm - 1);
+    l1_credit_on[a] = 1'b0;
+    for (int k = 0; k < Cfg.LinkCredits + 3; k++) begin
+      create_job(lines[5+k], NumSm'(1) << a, 1'b1, job);
+    end
+    waited = 0;
+    while (credit[a] != 0 && waited < 200) begin
+      step();
+      waited++;
+    end
+    for (int k = 0; k < 4; k++) begin
+      forced_credit[a] = 1'b1;
+      step();
+    end
+    l1_credit_on[a] = 1'b1;
+    settle(80);
+  endtask
+
+  // store jobs die while the job-done queue is never taken
+  task automatic directed_jobdone_full();
+    jobdone_ready_percent = 0;
+    command_percent = 90;
+    traffic_on = 1'b1;
+    settle(Jobs * 40);
+    traffic_on = 1'b0;
+    settle(100);
+    jobdone_ready_percent = 60;
+    settle(200);
+  endtask
+
+  // jobs of low index keep coming back for one throttled sm while a job of
+  // higher index waits for it
+  task automatic directed_no_starvation();
+    int a;
+    int j;
+    int waiter;
+    int waiter_serial;
+    int served_at;
+    int others;
+    others = (Cfg.IssueCredits - 2 < 10) ? Cfg.IssueCredits - 2 : 10;
+    a = $urandom_range(NumSm - 1);
+    budget = 16'd1;
+    window = 16'd4;
+    ack_delay_max = 2;
+    settle(300);
+    for (int k = 0; k <= others; k++) create_job(lines[k], NumSm'(1) << a, 1'b1, waiter);
+    waiter_serial = job_serial[waiter];
+    served_at = -1;
+    for (int c = 0; c < 600; c++) begin
+      int live_for_a;
+      live_for_a = 0;
+      for (j = 0; j < Jobs; j++)
+      if (j != waiter && job_is_live(j) && (job_send[j] | job_ack[j]) == (NumSm'(1) << a))
+        live_for_a++;
+      if (live_for_a < others && store_outstanding < Cfg.IssueCredits) begin
+        int k;
+        k = pick_free_line();
+        if (k >= 0)
+          plan = '{
+              valid: 1'b1,
+              create: 1'b1,
+              store: 1'b1,
+              line: lines[k],
+              sms: NumSm'(1) << a,
+              hold: 1'b1,
+              hold_read: 1'b0,
+              job: 0
+          };
+      end
+      step();
+      if (served_at < 0 && (job_serial[waiter] != waiter_serial || !job_live_valid[waiter] || job_ack[waiter][a])) begin
+        served_at = c;
+        cov_waiter_served++;
+      end
+    end
+    if (served_at < 0) fail($sformatf("job %0d starved on sm %0d", waiter, a));
+    $display("tb_binv: throttled sm %0d served job %0d after %0d cycles", a, waiter, served_at);
+    standard_settings();
+    budget = 16'd256;
+    window = 16'd256;
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    next_serial = 0;
+    plan.valid = 1'b0;
+    standard_settings();
+    budget   = 16'd256;
+    window   = 16'd256;
+    low_mark = 16'd4;
+    for (int k = 0; k < LineCount; k++) lines[k] = LineAddrWidth'({$urandom(), $urandom()});
+    for (int k = 0; k < LineCount; k++) begin
+      for (int m = 0; m < k; m++) if (lines[m] == lines[k]) lines[k] = lines[k] + 1'b1;
+    end
+    all_links_on();
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    reset_left = 0;
+    traffic_on = 1'b0;
+    arrivals_on = 1'b1;
+    idle_inputs();
+    #1;
+    check_quiet("in reset");
+    reset_now(2, 1'b1);
+
+    // random traffic under changing budgets and back-pressure
+    random_phase("standard", 6000);
+    budget = 16'd1;
+    window = 16'd4;
+    random_phase("budget one in four", 3000);
+    budget = 16'd1;
+    window = 16'd1;
+    random_phase("budget one window one", 2000);
+    budget = 16'd2;
+    window = 16'd7;
+    low_mark = 16'd3;
+    ack_delay_max = 40;
+    credit_delay_max = 30;
+    random_phase("slow l1", 4000);
+    standard_settings();
+    budget = 16'd256;
+    window = 16'd256;
+    low_mark = 16'd4;
+    rsp_ready_percent = 15;
+    jobdone_ready_percent = 10;
+    random_phase("back-pressure", 4000);
+    standard_settings();
+    settings_churn = 40;
+    random_phase("changing settings", 4000);
+    standard_settings();
+    settings_churn = 0;
+    budget = 16'd256;
+    window = 16'd256;
+    low_mark = 16'd4;
+    command_percent = 95;
+    weight_store_create = 50;
+    weight_evict_create = 30;
+    weight_store_merge = 0;
+    weight_read = 10;
+    weight_evict_merge = 0;
+    ack_delay_max = 60;
+    held_delay_max = 2;
+    late_held_percent = 0;
+    rsp_ready_percent = 100;
+    jobdone_ready_percent = 100;
+    random_phase("full table", 4000);
+    standard_settings();
+    settings_churn = 0;
+    budget = 16'd256;
+    window = 16'd256;
+    low_mark = 16'd4;
+
+    // reset under traffic, then traffic from the first cycle
+    traffic_on = 1'b1;
+    reset_now(2, 1'b1);
+    random_phase("after reset", 4000);
+    drain("random traffic");
+
+    // directed races
+    directed_merge_meets_last_ack(1'b1, 1'b0);
+    directed_merge_meets_last_ack(1'b0, 1'b1);
+    directed_merge_meets_last_ack(1'b0, 1'b0);
+    directed_create_meets_death();
+    directed_held_timing();
+    directed_all_acks();
+    directed_credit_with_send();
+    drain("directed races");
+    directed_no_starvation();
+    drain("the throttled sm");
+    directed_jobdone_full();
+    drain("job-done back-pressure");
+    standard_settings();
+    budget   = 16'd3;
+    window   = 16'd5;
+    low_mark = 16'd2;
+    random_phase("closing", 3000);
+    budget = 16'd256;
+    window = 16'd256;
+    drain("the closing phase");
+
+    if (creates < 1000 || merges < 1000 || sends < 5000 || acks < 5000 || releases < 1000 || jobdones < 200)
+      fail("too little traffic reached the checks");
+    if (cov_merge_keeps_alive == 0 || cov_merge_into_death == 0 || cov_create_with_death == 0 ||
+        cov_create_on_dead_line == 0 || cov_held_before_death == 0 || cov_held_after_free == 0 ||
+        cov_many_acks == 0 || cov_credit_with_send == 0 || cov_index_reused_early == 0 ||
+        cov_out_of_tokens == 0 || cov_out_of_credits == 0 || cov_jobdone_full == 0 ||
+        cov_read_hold_refused == 0 || cov_evict_refused == 0 || cov_low_budget == 0 || cov_rsp_stall == 0 ||
+        cov_window_one == 0 || cov_reset_busy == 0 || cov_create_first_cycle < 2 || cov_table_full == 0 ||
+        cov_waiter_served == 0)
+      fail("a corner case was not reached");
+
+    $display(
+        "tb_binv: commands %0d creates %0d merges %0d sends %0d acks %0d releases %0d job-done %0d",
+        commands, creates, merges, sends, acks, releases, jobdones);
+    $display(
+        "tb_binv: merge keeps alive %0d merge into death %0d create with death %0d create on dead line %0d",
+        cov_merge_keeps_alive, cov_merge_into_death, cov_create_with_death,
+        cov_create_on_dead_line);
+    $display(
+        "tb_binv: held before death %0d after free %0d many acks %0d credit with send %0d early reuse %0d",
+        cov_held_before_death, cov_held_after_free, cov_many_acks, cov_credit_with_send,
+        cov_index_reused_early);
+    $display(
+        "tb_binv: out of tokens %0d out of credits %0d job-done full %0d read refused %0d eviction refused %0d",
+        cov_out_of_tokens, cov_out_of_credits, cov_jobdone_full, cov_read_hold_refused,
+        cov_evict_refused);
+    $display(
+        "tb_binv: low budget %0d response stalls %0d window of one %0d reset busy %0d table full %0d",
+        cov_low_budget, cov_rsp_stall, cov_window_one, cov_reset_busy, cov_table_full);
+    $display("tb_binv: waiter served %0d errors %0d", cov_waiter_served, errors);
+    if (errors != 0) begin
+      $display("tb_binv: FAIL");
+      $fatal(1, "tb_binv failed with %0d errors", errors);
+    end
+    $display("tb_binv: PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,203 @@
+module bxw_binv_send
+  import bxw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type inv_t = bxw_pkg::inv_t,
+    localparam int unsigned BudgetWidth = 16,
+    localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs)
+) (
+    input logic clk_i,
+    // the assertions sample the reset synchronously in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // jobs with a send bit, one vector per sm
+    input  logic [     Cfg.Jobs-1:0] pending_i [Cfg.NumSm],
+    input  logic [LineAddrWidth-1:0] job_line_i[ Cfg.Jobs],
+    output logic [     Cfg.Jobs-1:0] sent_o    [Cfg.NumSm],
+
+    // sm links
+    output logic inv_valid_o [Cfg.NumSm],
+    output inv_t inv_o       [Cfg.NumSm],
+    input  logic inv_credit_i[Cfg.NumSm],
+
+    // budget
+    input  logic [BudgetWidth-1:0] budget_i,
+    input  logic [BudgetWidth-1:0] window_i,
+    input  logic [BudgetWidth-1:0] low_mark_i,
+    output logic                   token_low_o,
+    output logic [    SmIdWidth:0] sent_count_o
+);
+
+  localparam int unsigned Jobs = Cfg.Jobs;
+  localparam int unsigned NumSm = Cfg.NumSm;
+  localparam int unsigned CreditWidth = $clog2(Cfg.LinkCredits + 1);
+
+  logic                   started_q;
+  logic [BudgetWidth-1:0] window_left_q;
+  logic [BudgetWidth-1:0] window_left;
+  logic                   boundary;
+  logic                   refill;
+  logic [      NumSm-1:0] send;
+  logic [      NumSm-1:0] low;
+  logic [    SmIdWidth:0] sent_count_q;
+
+  // the first cycle out of reset opens the first window, so the window and
+  // the buckets are loaded from the inputs as at any other boundary
+  assign window_left = started_q ? window_left_q : window_i - 1'b1;
+  assign boundary = window_left == '0;
+  assign refill = boundary || !started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q     <= 1'b0;
+      window_left_q <= '0;
+    end else begin
+      started_q     <= 1'b1;
+      window_left_q <= boundary ? window_i - 1'b1 : window_left - 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // budget each window opened with, for the checks below
+  logic [BudgetWidth-1:0] window_budget_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_budget_q <= '0;
+    end else if (refill) begin
+      window_budget_q <= budget_i;
+    end
+  end
+`endif
+
+  // per sm link state and pick
+  for (genvar sm = 0; sm < NumSm; sm++) begin : gen_sm
+    logic [         Jobs-1:0] grant;
+    logic [JobIndexWidth-1:0] grant_index;
+    logic [  CreditWidth-1:0] credit_q;
+    logic [  BudgetWidth-1:0] token_q;
+    logic [  BudgetWidth-1:0] token;
+    logic [LineAddrWidth-1:0] line;
+    logic                     inv_valid_q;
+    logic [LineAddrWidth-1:0] inv_line_q;
+    logic [JobIndexWidth-1:0] inv_job_q;
+
+    bxw_rr_arb #(
+        .Requesters(Jobs)
+    ) u_pick (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (pending_i[sm]),
+        .grant_o      (grant),
+        .grant_index_o(grant_index),
+        .advance_i    (send[sm])
+    );
+
+    assign token = started_q ? token_q : budget_i;
+    assign send[sm] = (pending_i[sm] != '0) && (credit_q != '0) && (token != '0);
+    assign sent_o[sm] = send[sm] ? grant : '0;
+    assign low[sm] = token < low_mark_i;
+
+    always_comb begin
+      line = '0;
+      for (int unsigned job = 0; job < Jobs; job++) begin
+        line = line | ({LineAddrWidth{grant[job]}} & job_line_i[job]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q    <= CreditWidth'(Cfg.LinkCredits);
+        token_q     <= '0;
+        inv_valid_q <= 1'b0;
+      end else begin
+        credit_q    <= credit_q - CreditWidth'(send[sm]) + CreditWidth'(inv_credit_i[sm]);
+        token_q     <= refill ? budget_i : token_q - BudgetWidth'(send[sm]);
+        inv_valid_q <= send[sm];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (send[sm]) begin
+        inv_line_q <= line;
+        inv_job_q  <= grant_index;
+      end
+    end
+
+    always_comb begin
+      inv_o[sm]      = '0;
+      inv_o[sm].line = inv_line_q;
+      inv_o[sm].job  = JobIdWidth'(inv_job_q);
+    end
+
+    assign inv_valid_o[sm] = inv_valid_q;
+
+`ifndef SYNTHESIS
+    // invalidations counted since the window opened, against the budget it opened with
+    logic [BudgetWidth-1:0] window_sent_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        window_sent_q <= '0;
+      end else if (refill) begin
+        window_sent_q <= '0;
+      end else begin
+        window_sent_q <= window_sent_q + BudgetWidth'(send[sm]);
+      end
+    end
+
+    a_send_needs_credit_and_token :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) send[sm] |-> credit_q != '0 && token != '0)
+    else $error("bxw_binv_send: sm %0d sent without a credit or token", sm);
+
+    a_credit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(credit_q) + 32'(inv_credit_i[sm]) <= Cfg.LinkCredits + 32'(send[sm]))
+    else $error("bxw_binv_send: sm %0d returned more credits than invalidations", sm);
+
+    a_token_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> token_q <= window_budget_q)
+    else $error("bxw_binv_send: sm %0d holds more tokens than its budget", sm);
+
+    a_window_budget :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        started_q && send[sm] |-> window_sent_q < window_budget_q)
+    else $error("bxw_binv_send: sm %0d over its budget in one window", sm);
+
+    a_tokens_accounted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        started_q |-> 32'(token_q) + 32'(window_sent_q) == 32'(window_budget_q))
+    else $error("bxw_binv_send: sm %0d tokens and sends disagree with the budget", sm);
+
+    a_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_i[sm] != '0 && credit_q != '0 && token != '0 |=> inv_valid_o[sm])
+    else $error("bxw_binv_send: sm %0d could send but did not", sm);
+
+    a_grant_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_o[sm] & ~pending_i[sm]) == '0)
+    else $error("bxw_binv_send: sm %0d sent for a job without its send bit", sm);
+`endif
+  end
+
+  // reported budget state and count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_count_q <= '0;
+    end else begin
+      sent_count_q <= (SmIdWidth + 1)'($countones(send));
+    end
+  end
+
+  assign token_low_o  = low != '0;
+  assign sent_count_o = sent_count_q;
+
+`ifndef SYNTHESIS
+  a_settings_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) budget_i != '0 && window_i != '0)
+  else $error("bxw_binv_send: budget or window is zero");
+`endif
+
+endmodule

@@ -31,7 +31,13 @@ module bxw_data
     output logic                 rsp_valid_o,
     output logic [SmIdWidth-1:0] rsp_sm_o,
     output rsp_t                 rsp_o,
-    input  logic                 rsp_ready_i
+    input  logic                 rsp_ready_i,
+
+    // responses of held commands, always taken
+    output logic                      held_valid_o,
+    output logic [MaxHeldIdWidth-1:0] held_index_o,
+    output logic [     SmIdWidth-1:0] held_sm_o,
+    output rsp_t                      held_rsp_o
 );
 
   localparam int unsigned Banks = Sectors;
@@ -49,10 +55,7 @@ module bxw_data
   localparam int unsigned CmdSlack = 8;
 
   // command queue and head register
-  // the offset and operand fields are for the atomic unit, not yet connected
-  // verilator lint_off UNUSEDSIGNAL
   data_cmd_t head;
-  // verilator lint_on UNUSEDSIGNAL
   data_cmd_t queue_head;
   logic head_valid;
   logic head_free;
@@ -115,7 +118,8 @@ module bxw_data
   logic [FillSlots-1:0] slots_left;
   logic [FillSlotWidth-1:0] slot_index;
   logic [FillSlots-1:0] slots_after;
-  // valid is read through slot_valid, and the spare bits carry nothing
+  // valid is read through slot_valid, and the system and spare bits are
+  // already folded into tracked and hint by the tag pipeline
   // verilator lint_off UNUSEDSIGNAL
   fill_target_t slot;
   // verilator lint_on UNUSEDSIGNAL
@@ -148,6 +152,7 @@ module bxw_data
   data_cmd_e bank_cmd;
   rsp_t bank_rsp;
   logic [SmIdWidth-1:0] bank_sm;
+  logic bank_hold;
   logic [Banks-1:0] targets;
   logic dispatch;
   logic readout_empty;
@@ -156,6 +161,7 @@ module bxw_data
     bank_cmd = head.cmd;
     bank_rsp = head.rsp;
     bank_sm = head.sm;
+    bank_hold = head.hold;
     targets = Banks'(1) << head.sector;
     readout_empty = 1'b0;
     unique case (head.cmd)
@@ -164,21 +170,23 @@ module bxw_data
         readout_empty = head.readout_sectors == '0;
       end
       DataAtomic: begin
-        bank_cmd = DataRespond;
         bank_rsp.kind = RspAtomic;
-        bank_rsp.status = StatusBadRequest;
       end
       DataFillDone: begin
         bank_sm = slot.sm;
+        bank_hold = 1'b0;
         bank_rsp.tag = slot.tag;
         targets = slots_left == '0 ? '0 : Banks'(1) << slot.sector;
         if (head.rsp.status == StatusOk) begin
           bank_cmd = DataRead;
           bank_rsp.kind = RspReadData;
           bank_rsp.tracked = slot.tracked;
+          bank_rsp.hint = slot.hint;
+          bank_rsp.epoch = slot.hint ? head.rsp.epoch : '0;
         end else begin
           bank_cmd = DataRespond;
           bank_rsp.tracked = 1'b0;
+          bank_rsp.hint = 1'b0;
           unique case (slot.kind)
             ReqRead:   bank_rsp.kind = RspReadData;
             ReqWrite:  bank_rsp.kind = RspWriteAck;
@@ -313,6 +321,8 @@ module bxw_data
   logic [Banks-1:0] bank_rsp_ready;
   logic [SmIdWidth-1:0] bank_rsp_sm[Banks];
   rsp_t bank_rsp_out[Banks];
+  logic [Banks-1:0] bank_rsp_hold;
+  logic [MaxHeldIdWidth-1:0] bank_rsp_held[Banks];
   logic [Banks-1:0] bank_wb_valid;
   logic [Banks-1:0] bank_wb_ready;
   wb_write_t bank_wb[Banks];
@@ -334,6 +344,11 @@ module bxw_data
         .op_sm_i       (bank_sm),
         .op_rsp_i      (bank_rsp),
         .op_wb_i       (head.wb),
+        .op_offset_i   (head.offset),
+        .op_amo_op_i   (head.amo_op),
+        .op_amo_size_i (head.amo_size),
+        .op_hold_i     (bank_hold),
+        .op_held_i     (head.held),
         .fill_valid_i  (fill_take && fill_bank == SectorIdxWidth'(b)),
         .fill_frame_i  (fill_i.frame[FrameWidth-1:0]),
         .fill_lanes_i  (fill_lanes),
@@ -344,6 +359,8 @@ module bxw_data
         .rsp_ready_i   (bank_rsp_ready[b]),
         .rsp_sm_o      (bank_rsp_sm[b]),
         .rsp_o         (bank_rsp_out[b]),
+        .rsp_hold_o    (bank_rsp_hold[b]),
+        .rsp_held_o    (bank_rsp_held[b]),
         .wb_valid_o    (bank_wb_valid[b]),
         .wb_ready_i    (bank_wb_ready[b]),
         .wb_o          (bank_wb[b])
@@ -351,10 +368,13 @@ module bxw_data
   end
 
   // response select, held while the router stalls so the payload stays put
+  logic [Banks-1:0] rsp_request;
   logic [Banks-1:0] rsp_arb_grant;
   logic [Banks-1:0] rsp_grant;
   logic [Banks-1:0] rsp_grant_q;
   logic rsp_stalled_q;
+
+  assign rsp_request = bank_rsp_valid & ~bank_rsp_hold;
 
   // the one-hot grant is used, not the index
   // verilator lint_off PINCONNECTEMPTY
@@ -363,7 +383,7 @@ module bxw_data
   ) u_rsp_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (bank_rsp_valid),
+      .req_i        (rsp_request),
       .grant_o      (rsp_arb_grant),
       .grant_index_o(),
       .advance_i    (rsp_ready_i)
@@ -382,8 +402,7 @@ module bxw_data
     end
   end
 
-  assign rsp_valid_o = |bank_rsp_valid;
-  assign bank_rsp_ready = rsp_ready_i ? rsp_grant : '0;
+  assign rsp_valid_o = |rsp_request;
 
   always_comb begin
     rsp_sm_o = '0;
@@ -392,6 +411,42 @@ module bxw_data
       if (rsp_grant[b]) begin
         rsp_sm_o = bank_rsp_sm[b];
         rsp_o = bank_rsp_out[b];
+      end
+    end
+  end
+
+  // held response select
+  logic [Banks-1:0] held_request;
+  logic [Banks-1:0] held_grant;
+
+  assign held_request = bank_rsp_valid & bank_rsp_hold;
+
+  // the one-hot grant is used, not the index
+  // verilator lint_off PINCONNECTEMPTY
+  bxw_rr_arb #(
+      .Requesters(Banks)
+  ) u_held_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (held_request),
+      .grant_o      (held_grant),
+      .grant_index_o(),
+      .advance_i    (1'b1)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign held_valid_o   = |held_request;
+  assign bank_rsp_ready = (rsp_ready_i ? rsp_grant : '0) | held_grant;
+
+  always_comb begin
+    held_index_o = '0;
+    held_sm_o = '0;
+    held_rsp_o = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (held_grant[b]) begin
+        held_index_o = bank_rsp_held[b];
+        held_sm_o = bank_rsp_sm[b];
+        held_rsp_o = bank_rsp_out[b];
       end
     end
   end
@@ -555,6 +610,11 @@ module bxw_data
   for (genvar b = 0; b < Banks; b++) begin : g_pending_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) issued[b] |-> pending_q[b] != '0);
   end
+
+  // a bank answers on one output at a time, and fill-done and readout commands are never held
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rsp_grant & held_grant) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && cmd_i.hold |-> cmd_i.cmd != DataFillDone && cmd_i.cmd != DataReadout);
 
   // a fill writes at least one lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)

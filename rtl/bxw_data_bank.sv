@@ -17,15 +17,20 @@ module bxw_data_bank
     // verilator lint_on SYNCASYNCNET
 
     // operations from the dispatcher
-    input  logic                         op_valid_i,
-    output logic                         op_ready_o,
-    input  data_cmd_e                    op_cmd_i,
-    input  logic      [  FrameWidth-1:0] op_frame_i,
-    input  logic      [ SectorBytes-1:0] op_mask_i,
-    input  logic      [  SectorBits-1:0] op_data_i,
-    input  logic      [   SmIdWidth-1:0] op_sm_i,
-    input  rsp_t                         op_rsp_i,
-    input  logic      [MaxWbIdWidth-1:0] op_wb_i,
+    input  logic                           op_valid_i,
+    output logic                           op_ready_o,
+    input  data_cmd_e                      op_cmd_i,
+    input  logic      [    FrameWidth-1:0] op_frame_i,
+    input  logic      [   SectorBytes-1:0] op_mask_i,
+    input  logic      [    SectorBits-1:0] op_data_i,
+    input  logic      [     SmIdWidth-1:0] op_sm_i,
+    input  rsp_t                           op_rsp_i,
+    input  logic      [  MaxWbIdWidth-1:0] op_wb_i,
+    input  logic      [  ByteIdxWidth-1:0] op_offset_i,
+    input  amo_op_e                        op_amo_op_i,
+    input  amo_size_e                      op_amo_size_i,
+    input  logic                           op_hold_i,
+    input  logic      [MaxHeldIdWidth-1:0] op_held_i,
 
     // fill writes, always taken
     input  logic                  fill_valid_i,
@@ -36,10 +41,12 @@ module bxw_data_bank
     output logic                  issued_o,
 
     // responses
-    output logic                 rsp_valid_o,
-    input  logic                 rsp_ready_i,
-    output logic [SmIdWidth-1:0] rsp_sm_o,
-    output rsp_t                 rsp_o,
+    output logic                      rsp_valid_o,
+    input  logic                      rsp_ready_i,
+    output logic [     SmIdWidth-1:0] rsp_sm_o,
+    output rsp_t                      rsp_o,
+    output logic                      rsp_hold_o,
+    output logic [MaxHeldIdWidth-1:0] rsp_held_o,
 
     // readout sectors
     output logic      wb_valid_o,
@@ -52,18 +59,25 @@ module bxw_data_bank
   localparam int unsigned WbCountWidth = $clog2(WbDepth + 1);
 
   typedef struct packed {
-    data_cmd_e               cmd;
-    logic [FrameWidth-1:0]   frame;
-    logic [SectorBytes-1:0]  mask;
-    logic [SectorBits-1:0]   data;
-    logic [SmIdWidth-1:0]    sm;
-    rsp_t                    rsp;
-    logic [MaxWbIdWidth-1:0] wb;
+    data_cmd_e                 cmd;
+    logic [FrameWidth-1:0]     frame;
+    logic [SectorBytes-1:0]    mask;
+    logic [SectorBits-1:0]     data;
+    logic [SmIdWidth-1:0]      sm;
+    rsp_t                      rsp;
+    logic [MaxWbIdWidth-1:0]   wb;
+    logic [ByteIdxWidth-1:0]   offset;
+    amo_op_e                   amo_op;
+    amo_size_e                 amo_size;
+    logic                      hold;
+    logic [MaxHeldIdWidth-1:0] held;
   } entry_t;
 
   typedef struct packed {
-    logic [SmIdWidth-1:0] sm;
-    rsp_t                 rsp;
+    logic [SmIdWidth-1:0]      sm;
+    rsp_t                      rsp;
+    logic                      hold;
+    logic [MaxHeldIdWidth-1:0] held;
   } out_t;
 
   entry_t incoming;
@@ -83,8 +97,9 @@ module bxw_data_bank
   logic read_forward_q;
   entry_t read_entry_q;
 
-  // pending read-modify-write result
+  // pending read-modify-write result, waiting for the fp adder while write_wait_q is set
   logic write_valid_q;
+  logic write_wait_q;
   logic [FrameWidth-1:0] write_frame_q;
   logic [SectorBits-1:0] write_data_q;
 
@@ -117,7 +132,12 @@ module bxw_data_bank
         data: op_data_i,
         sm: op_sm_i,
         rsp: op_rsp_i,
-        wb: op_wb_i
+        wb: op_wb_i,
+        offset: op_offset_i,
+        amo_op: op_amo_op_i,
+        amo_size: op_amo_size_i,
+        hold: op_hold_i,
+        held: op_held_i
     };
   end
 
@@ -149,9 +169,13 @@ module bxw_data_bank
 
   // issue rules
   logic fill_now;
+  logic write_ready;
   logic drain_now;
   logic port_free;
-  logic read_is_rmw;
+  logic candidate_merge;
+  logic read_merge;
+  logic read_fadd;
+  logic fadd_done;
   logic rmw_in_flight;
   logic marked_by_read;
   logic marked_by_write;
@@ -164,14 +188,27 @@ module bxw_data_bank
   logic order_ok;
 
   assign fill_now = fill_valid_i;
-  assign drain_now = write_valid_q && !fill_now;
-  assign port_free = !fill_now && !write_valid_q;
+  assign write_ready = write_valid_q && !write_wait_q;
+  assign drain_now = write_ready && !fill_now;
+  assign port_free = !fill_now && !write_ready;
 
-  assign read_is_rmw = read_valid_q && read_entry_q.cmd == DataRmw;
-  assign rmw_in_flight = read_is_rmw || write_valid_q;
-  assign marked_by_read = read_is_rmw && read_entry_q.frame == candidate.frame;
+  assign candidate_merge = candidate.cmd == DataRmw || candidate.cmd == DataAtomic;
+  assign read_merge = read_valid_q && (read_entry_q.cmd == DataRmw || read_entry_q.cmd == DataAtomic);
+  assign read_fadd = read_merge && read_entry_q.cmd == DataAtomic && read_entry_q.amo_op == AmoFadd;
+  assign rmw_in_flight = read_merge || write_valid_q;
+  assign marked_by_read = read_merge && read_entry_q.frame == candidate.frame;
   assign marked_by_write = write_valid_q && write_frame_q == candidate.frame;
-  assign forward = candidate.cmd == DataRmw && marked_by_read;
+
+  // A merge takes its base from the write register when that register will
+  // hold the newest value of the sector in the next cycle. An fp add leaves
+  // the register incomplete until its last stage, so a merge behind it waits.
+  always_comb begin
+    if (read_merge) begin
+      forward = candidate_merge && marked_by_read && !read_fadd;
+    end else begin
+      forward = candidate_merge && marked_by_write && (!write_wait_q || fadd_done);
+    end
+  end
 
   always_comb begin
     needs_port = 1'b0;
@@ -184,7 +221,7 @@ module bxw_data_bank
         needs_rsp  = 1'b1;
         order_ok   = !marked_by_read && !marked_by_write;
       end
-      DataRmw: begin
+      DataRmw, DataAtomic: begin
         needs_port = !forward;
         needs_rsp  = 1'b1;
         order_ok   = forward || !rmw_in_flight;
@@ -213,7 +250,7 @@ module bxw_data_bank
   assign issued_o = issue;
 
   // a fill must not pass a pending merge of the frame it overwrites
-  assign fill_blocked_o = (read_is_rmw && read_entry_q.frame == fill_frame_i)
+  assign fill_blocked_o = (read_merge && read_entry_q.frame == fill_frame_i)
       || (write_valid_q && write_frame_q == fill_frame_i);
 
   // bank port
@@ -271,28 +308,62 @@ module bxw_data_bank
     end
   end
 
-  // merge under the byte mask
+  // atomic unit on the read stage
   logic [SectorBits-1:0] merge_base;
-  logic [SectorBits-1:0] merged;
+  logic [AmoOperandWidth-1:0] atomic_old;
+  logic [SectorBytes-1:0] atomic_mask;
+  logic [SectorBits-1:0] atomic_data;
+  logic [SectorBytes-1:0] fadd_mask;
+  logic [SectorBits-1:0] fadd_data;
 
   assign merge_base = read_forward_q ? write_data_q : ram_rdata;
 
+  bxw_atomic u_atomic (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (read_valid_q && read_entry_q.cmd == DataAtomic),
+      .op_i        (read_entry_q.amo_op),
+      .size_i      (read_entry_q.amo_size),
+      .offset_i    (read_entry_q.offset),
+      .operand_i   (read_entry_q.data[AmoOperandWidth-1:0]),
+      .compare_i   (read_entry_q.data[2*AmoOperandWidth-1:AmoOperandWidth]),
+      .sector_i    (merge_base),
+      .old_o       (atomic_old),
+      .mask_o      (atomic_mask),
+      .data_o      (atomic_data),
+      .fadd_valid_o(fadd_done),
+      .fadd_mask_o (fadd_mask),
+      .fadd_data_o (fadd_data)
+  );
+
+  // merge under the byte mask
+  logic [SectorBytes-1:0] merge_mask;
+  logic [ SectorBits-1:0] merge_data;
+  logic [ SectorBits-1:0] merged;
+  logic [ SectorBits-1:0] fadd_merged;
+
+  assign merge_mask = read_entry_q.cmd == DataAtomic ? atomic_mask : read_entry_q.mask;
+  assign merge_data = read_entry_q.cmd == DataAtomic ? atomic_data : read_entry_q.data;
+
   always_comb begin
     for (int b = 0; b < SectorBytes; b++) begin
-      merged[8*b+:8] = read_entry_q.mask[b] ? read_entry_q.data[8*b+:8] : merge_base[8*b+:8];
+      merged[8*b+:8] = merge_mask[b] ? merge_data[8*b+:8] : merge_base[8*b+:8];
+      fadd_merged[8*b+:8] = fadd_mask[b] ? fadd_data[8*b+:8] : write_data_q[8*b+:8];
     end
   end
 
   // a newer merge of the same sector replaces the pending write
   logic write_load;
 
-  assign write_load = read_is_rmw;
+  assign write_load = read_merge;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
+      write_wait_q  <= 1'b0;
     end else begin
       write_valid_q <= write_load || (write_valid_q && !drain_now);
+      write_wait_q  <= write_load ? read_fadd : write_wait_q && !fadd_done;
     end
   end
 
@@ -300,15 +371,21 @@ module bxw_data_bank
     if (write_load) begin
       write_frame_q <= read_entry_q.frame;
       write_data_q  <= merged;
+    end else if (fadd_done) begin
+      write_data_q <= fadd_merged;
     end
   end
 
   // response queue
   always_comb begin
-    rsp_in.sm  = read_entry_q.sm;
-    rsp_in.rsp = read_entry_q.rsp;
+    rsp_in.sm   = read_entry_q.sm;
+    rsp_in.rsp  = read_entry_q.rsp;
+    rsp_in.hold = read_entry_q.hold;
+    rsp_in.held = read_entry_q.held;
     if (read_entry_q.cmd == DataRead) begin
       rsp_in.rsp.data = ram_rdata;
+    end else if (read_entry_q.cmd == DataAtomic) begin
+      rsp_in.rsp.data = SectorBits'(atomic_old);
     end
   end
 
@@ -336,6 +413,8 @@ module bxw_data_bank
   assign rsp_valid_o = !rsp_empty;
   assign rsp_sm_o = rsp_head.sm;
   assign rsp_o = rsp_head.rsp;
+  assign rsp_hold_o = rsp_head.hold;
+  assign rsp_held_o = rsp_head.held;
 
   // write-back queue
   always_comb begin
@@ -378,15 +457,22 @@ module bxw_data_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_load && write_valid_q && !drain_now |-> write_frame_q == read_entry_q.frame);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_forward_q |-> write_valid_q && write_frame_q == read_entry_q.frame);
+      read_forward_q |-> !write_wait_q && write_frame_q == read_entry_q.frame);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && candidate.cmd == DataRmw && !forward |-> !rmw_in_flight);
+      issue && candidate_merge && !forward |-> !rmw_in_flight);
+
+  // an fp add completes into its own waiting register, and nothing merges meanwhile
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fadd_done |-> write_valid_q && write_wait_q && !write_load);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_wait_q && !fadd_done |=> write_wait_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_fadd |=> !fadd_done ##1 fadd_done);
 
   // a fill never writes a sector with a read-modify-write in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_valid_i && write_valid_q |-> fill_frame_i != write_frame_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_valid_i && read_is_rmw |-> fill_frame_i != read_entry_q.frame);
+      fill_valid_i && read_merge |-> fill_frame_i != read_entry_q.frame);
 
   // outputs hold until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,5 +1,6 @@
 module tb_data;
   import bxw_pkg::*;
+  import atomic_reference::*;
 
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned FrameWidth = set_width(Cfg) + way_width(Cfg);
@@ -28,6 +29,10 @@ module tb_data;
   logic [SmIdWidth-1:0] rsp_sm;
   rsp_t rsp;
   logic rsp_ready;
+  logic held_valid;
+  logic [MaxHeldIdWidth-1:0] held_index;
+  logic [SmIdWidth-1:0] held_sm;
+  rsp_t held_rsp;
 
   bxw_data #(
       .Cfg(Cfg)
@@ -48,7 +53,11 @@ module tb_data;
       .rsp_valid_o         (rsp_valid),
       .rsp_sm_o            (rsp_sm),
       .rsp_o               (rsp),
-      .rsp_ready_i         (rsp_ready)
+      .rsp_ready_i         (rsp_ready),
+      .held_valid_o        (held_valid),
+      .held_index_o        (held_index),
+      .held_sm_o           (held_sm),
+      .held_rsp_o          (held_rsp)
   );
 
   initial begin
@@ -62,12 +71,17 @@ module tb_data;
   bit filling[Sectors][Frames];
   logic [FrameWidth-1:0] frame_of[Frames];
 
+  // data_bits is the number of low data bits checked: a sector, an old value or none
   typedef struct {
     rsp_kind_e kind;
     status_e status;
     bit tracked;
-    bit check_data;
+    bit hint;
+    logic [EpochWidth-1:0] epoch;
+    int data_bits;
     logic [SectorBits-1:0] data;
+    bit held;
+    logic [MaxHeldIdWidth-1:0] held_index;
     int issued;
   } expect_t;
 
@@ -78,11 +92,22 @@ module tb_data;
 
   int errors;
   int responses;
+  int held_responses;
+  int hinted_responses;
+  int atomic_responses;
   int wb_beats;
   int dones;
   int cycle;
   int max_latency;
   int sent[data_cmd_e];
+  int atomic_ops[AmoFadd+1];
+
+  // traffic knobs, changed per phase
+  int ready_percent;
+  int command_percent;
+  int atomic_percent;
+  int hold_percent;
+  bit hot;
 
   function automatic int key(int sm, int tag);
     return sm * 256 + tag;
@@ -119,8 +144,73 @@ module tb_data;
   endfunction
 
   function automatic void expect_rsp(int sm, int tag, rsp_kind_e kind, status_e status, bit tracked,
-                                     bit check_data, logic [SectorBits-1:0] data);
-    expected[key(sm, tag)] = '{kind, status, tracked, check_data, data, cycle};
+                                     int data_bits, logic [SectorBits-1:0] data);
+    expected[key(sm, tag)] = '{kind, status, tracked, 0, '0, data_bits, data, 0, '0, cycle};
+  endfunction
+
+  // a command with one response may be held
+  function automatic void maybe_hold(inout data_cmd_t next, input int sm, input int tag);
+    if ($urandom_range(99) >= hold_percent) return;
+    next.hold = 1'b1;
+    next.held = MaxHeldIdWidth'($urandom);
+    expected[key(sm, tag)].held = 1;
+    expected[key(sm, tag)].held_index = next.held;
+  endfunction
+
+  // atomic on the model: old value out, new value written in command order
+  function automatic void make_atomic(inout data_cmd_t next, input int sector, input int frame,
+                                      input amo_op_e kind, input amo_size_e width, input int lane,
+                                      input longint unsigned argument);
+    longint unsigned old;
+    longint unsigned compare;
+    bit writes;
+    next.cmd = DataAtomic;
+    next.sector = SectorIdxWidth'(sector);
+    next.frame = MaxFrameWidth'(frame_of[frame]);
+    next.amo_op = kind;
+    next.amo_size = width;
+    next.offset = ByteIdxWidth'(width == AmoSize64 ? 8 * lane : 4 * lane);
+    next.rsp.kind = RspAtomic;
+    atomic_ops[kind]++;
+    if (width == AmoSize64) old = model[sector][frame][64*lane+:64];
+    else old = model[sector][frame][32*lane+:32];
+    compare = $urandom_range(1) ? old : {$urandom, $urandom};
+    next.data = random_sector();
+    next.data[63:0] = argument;
+    next.data[127:64] = compare;
+    if (kind == AmoFadd) begin
+      model[sector][frame][32*lane+:32] = host_fadd(old[31:0], argument[31:0]);
+    end else if (width == AmoSize64) begin
+      longint unsigned result;
+      writes = reference64(kind, old, argument, compare, result);
+      if (writes) model[sector][frame][64*lane+:64] = result;
+    end else begin
+      int unsigned result;
+      writes = reference32(kind, old[31:0], argument[31:0], compare[31:0], result);
+      if (writes) model[sector][frame][32*lane+:32] = result;
+    end
+    expect_rsp(next.sm, next.rsp.tag, RspAtomic, StatusOk, 0, 64, SectorBits'(old));
+  endfunction
+
+  function automatic longint unsigned random_operand(amo_op_e kind);
+    if (kind == AmoFadd) begin
+      int unsigned bits;
+      bits = $urandom;
+      // mostly ordinary magnitudes, so that chains of adds stay finite
+      if ($urandom_range(3) != 0) bits[30:23] = 8'($urandom_range(100, 150));
+      return 64'(bits);
+    end
+    return $urandom_range(3) == 0 ? 64'($urandom_range(3)) : {$urandom, $urandom};
+  endfunction
+
+  function automatic void make_random_atomic(inout data_cmd_t next, input int sector,
+                                             input int frame);
+    amo_op_e   kind;
+    amo_size_e width;
+    kind  = amo_op_e'($urandom_range(AmoFadd));
+    width = kind == AmoFadd ? AmoSize32 : amo_size_e'($urandom_range(1));
+    make_atomic(next, sector, frame, kind, width, $urandom_range(width == AmoSize64 ? 3 : 7),
+                random_operand(kind));
   endfunction
 
   // builds one random command and applies it to the model
@@ -138,18 +228,27 @@ module tb_data;
       next.sector = SectorIdxWidth'($urandom_range(Sectors - 1));
       next.rsp.kind = RspVictimAck;
       expect_rsp(sm, tag, RspVictimAck, StatusOk, 0, 0, '0);
+      maybe_hold(next, sm, tag);
       return 1;
     end
-    if (kind_pick < 9) begin
-      next.cmd = DataAtomic;
+    if (kind_pick < 8) begin
+      next.cmd = DataRespond;
       next.sector = SectorIdxWidth'($urandom_range(Sectors - 1));
+      next.rsp.kind = RspAtomic;
+      next.rsp.status = StatusBadRequest;
       expect_rsp(sm, tag, RspAtomic, StatusBadRequest, 0, 0, '0);
+      maybe_hold(next, sm, tag);
       return 1;
     end
-    if (kind_pick < 17) return make_fill_done(next);
-    if (kind_pick < 22) return make_readout(next);
+    if (kind_pick < 16) return make_fill_done(next);
+    if (kind_pick < 21) return make_readout(next);
 
     if (!pick_valid(sector, frame)) return 0;
+    if (kind_pick < 21 + atomic_percent) begin
+      make_random_atomic(next, sector, frame);
+      maybe_hold(next, sm, tag);
+      return 1;
+    end
     next.sector = SectorIdxWidth'(sector);
     next.frame  = MaxFrameWidth'(frame_of[frame]);
     next.data   = random_sector();
@@ -157,7 +256,11 @@ module tb_data;
       next.cmd = DataRead;
       next.rsp.kind = RspReadData;
       next.rsp.tracked = 1'($urandom);
-      expect_rsp(sm, tag, RspReadData, StatusOk, next.rsp.tracked, 1, model[sector][frame]);
+      next.rsp.hint = !next.rsp.tracked && $urandom_range(1);
+      expect_rsp(sm, tag, RspReadData, StatusOk, next.rsp.tracked, SectorBits,
+                 model[sector][frame]);
+      expected[key(sm, tag)].hint  = next.rsp.hint;
+      expected[key(sm, tag)].epoch = next.rsp.epoch;
     end else if (kind_pick < 70) begin
       next.cmd = DataWrite;
       next.mask = '1;
@@ -165,15 +268,23 @@ module tb_data;
       model[sector][frame] = next.data;
       expect_rsp(sm, tag, RspWriteAck, StatusOk, 0, 0, '0);
     end else begin
-      next.cmd = DataRmw;
-      next.mask = {$urandom};
-      next.rsp.kind = RspWriteAck;
-      for (int b = 0; b < SectorBytes; b++) begin
-        if (next.mask[b]) model[sector][frame][8*b+:8] = next.data[8*b+:8];
-      end
-      expect_rsp(sm, tag, RspWriteAck, StatusOk, 0, 0, '0);
+      make_rmw(next, sector, frame);
     end
+    maybe_hold(next, sm, tag);
     return 1;
+  endfunction
+
+  function automatic void make_rmw(inout data_cmd_t next, input int sector, input int frame);
+    next.cmd = DataRmw;
+    next.sector = SectorIdxWidth'(sector);
+    next.frame = MaxFrameWidth'(frame_of[frame]);
+    next.data = random_sector();
+    next.mask = {$urandom};
+    next.rsp.kind = RspWriteAck;
+    for (int b = 0; b < SectorBytes; b++) begin
+      if (next.mask[b]) model[sector][frame][8*b+:8] = next.data[8*b+:8];
+    end
+    expect_rsp(next.sm, next.rsp.tag, RspWriteAck, StatusOk, 0, 0, '0);
   endfunction
 
   function automatic bit make_fill_done(inout data_cmd_t next);
@@ -184,6 +295,7 @@ module tb_data;
     error = $urandom_range(9) == 0;
     next.cmd = DataFillDone;
     next.frame = MaxFrameWidth'(frame_of[frame]);
+    next.rsp.kind = RspReadData;
     next.rsp.status = error ? StatusBusError : StatusOk;
     expected.delete(key(next.sm, next.rsp.tag));
     for (int i = 0; i < Slots; i++) begin
@@ -194,6 +306,8 @@ module tb_data;
           slot.valid = 1'b1;
           slot.kind = error ? req_kind_e'($urandom_range(2)) : ReqRead;
           slot.tracked = 1'($urandom);
+          slot.hint = !slot.tracked && $urandom_range(1);
+          slot.system = !slot.tracked && !slot.hint && $urandom_range(1);
           slot.sm = SmIdWidth'(sm);
           slot.tag = ReqTagWidth'(tag);
           slot.sector = SectorIdxWidth'(sector);
@@ -203,7 +317,10 @@ module tb_data;
                        slot.kind == ReqWrite ? RspWriteAck : RspAtomic,
                        StatusBusError, 0, 0, '0);
           end else begin
-            expect_rsp(sm, tag, RspReadData, StatusOk, slot.tracked, 1, model[sector][frame]);
+            expect_rsp(sm, tag, RspReadData, StatusOk, slot.tracked, SectorBits,
+                       model[sector][frame]);
+            expected[key(sm, tag)].hint  = slot.hint;
+            expected[key(sm, tag)].epoch = next.rsp.epoch;
           end
         end
       end
@@ -213,17 +330,27 @@ module tb_data;
   endfunction
 
   function automatic bit make_readout(inout data_cmd_t next);
-    int frame;
+    return make_readout_of(next, $urandom_range(Frames - 1), -1);
+  endfunction
+
+  // readout of a frame, always including sector wanted when it is not negative
+  function automatic bit make_readout_of(inout data_cmd_t next, input int frame, input int wanted);
     int wb_entry;
-    wb_entry = $urandom_range(Cfg.WbLines - 1);
-    if (readout_left.exists(wb_entry) || done_expected.exists(wb_entry)) return 0;
-    frame = $urandom_range(Frames - 1);
+    int start;
+    start = $urandom_range(Cfg.WbLines - 1);
+    wb_entry = -1;
+    for (int i = 0; i < Cfg.WbLines && wb_entry < 0; i++) begin
+      int entry;
+      entry = (start + i) % Cfg.WbLines;
+      if (!readout_left.exists(entry) && !done_expected.exists(entry)) wb_entry = entry;
+    end
+    if (wb_entry < 0) return 0;
     next.cmd = DataReadout;
     next.frame = MaxFrameWidth'(frame_of[frame]);
     next.wb = MaxWbIdWidth'(wb_entry);
     next.readout_sectors = '0;
     for (int s = 0; s < Sectors; s++) begin
-      if (valid[s][frame] && $urandom_range(1)) begin
+      if (valid[s][frame] && (s == wanted || $urandom_range(1))) begin
         next.readout_sectors[s] = 1'b1;
         wb_expected[wb_entry*Sectors+s] = model[s][frame];
       end
@@ -233,11 +360,6 @@ module tb_data;
     else readout_left[wb_entry] = $countones(next.readout_sectors);
     return 1;
   endfunction
-
-  // traffic knobs, changed per phase
-  int   ready_percent;
-  int   command_percent;
-  bit   hot;
 
   // tag pipeline stand-in: stops within four commands of seeing the flag
   int   after_flag;
@@ -318,33 +440,67 @@ module tb_data;
   endtask
 
   // response and write-back checks
-  always @(posedge clk) begin
-    if (rst_n && rsp_valid && rsp_ready) begin
-      int k;
-      k = key(rsp_sm, rsp.tag);
-      responses++;
-      if (!expected.exists(k)) begin
-        fail($sformatf("unexpected response sm %0d tag %0d", rsp_sm, rsp.tag));
-      end else begin
-        if (rsp.kind != expected[k].kind || rsp.status != expected[k].status)
-          fail($sformatf(
-               "sm %0d tag %0d kind %0d status %0d, expected %0d %0d",
-               rsp_sm,
-               rsp.tag,
-               rsp.kind,
-               rsp.status,
-               expected[k].kind,
-               expected[k].status
-               ));
-        if (rsp.tracked != expected[k].tracked)
-          fail($sformatf("sm %0d tag %0d tracked %0d", rsp_sm, rsp.tag, rsp.tracked));
-        if (expected[k].check_data && rsp.data !== expected[k].data)
-          fail($sformatf("sm %0d tag %0d read data differs", rsp_sm, rsp.tag));
-        if (cycle - expected[k].issued > max_latency && ready_percent == 100 && !hot)
-          max_latency = cycle - expected[k].issued;
-        expected.delete(k);
-      end
+  int response_cycle[int];
+
+  function automatic void check_response(logic [SmIdWidth-1:0] sm, rsp_t got, bit on_held,
+                                         logic [MaxHeldIdWidth-1:0] index);
+    int k;
+    string port;
+    expect_t want;
+    k = key(sm, got.tag);
+    port = on_held ? "held" : "response";
+    responses++;
+    if (!expected.exists(k)) begin
+      fail($sformatf("unexpected %s sm %0d tag %0d", port, sm, got.tag));
+      return;
     end
+    want = expected[k];
+    if (got.kind != want.kind || got.status != want.status)
+      fail($sformatf(
+           "%s sm %0d tag %0d kind %0d status %0d, expected %0d %0d",
+           port,
+           sm,
+           got.tag,
+           got.kind,
+           got.status,
+           want.kind,
+           want.status
+           ));
+    if (on_held != want.held)
+      fail($sformatf("sm %0d tag %0d left on the %s port", sm, got.tag, port));
+    if (on_held && index != want.held_index)
+      fail($sformatf(
+           "sm %0d tag %0d held index %0d, expected %0d", sm, got.tag, index, want.held_index));
+    if (got.tracked != want.tracked || got.hint != want.hint)
+      fail($sformatf(
+           "sm %0d tag %0d tracked %0d hint %0d, expected %0d %0d",
+           sm,
+           got.tag,
+           got.tracked,
+           got.hint,
+           want.tracked,
+           want.hint
+           ));
+    if (want.hint && got.epoch !== want.epoch)
+      fail($sformatf("sm %0d tag %0d epoch %h, expected %h", sm, got.tag, got.epoch, want.epoch));
+    if (want.data_bits == SectorBits && got.data !== want.data)
+      fail($sformatf("sm %0d tag %0d read data differs", sm, got.tag));
+    if (want.data_bits == 64 && got.data[63:0] !== want.data[63:0])
+      fail($sformatf(
+           "sm %0d tag %0d old value %h, expected %h", sm, got.tag, got.data[63:0], want.data[63:0]
+           ));
+    if (cycle - want.issued > max_latency && ready_percent == 100 && !hot)
+      max_latency = cycle - want.issued;
+    if (on_held) held_responses++;
+    if (want.hint) hinted_responses++;
+    if (want.data_bits == 64) atomic_responses++;
+    response_cycle[k] = cycle;
+    expected.delete(k);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) check_response(rsp_sm, rsp, 0, '0);
+    if (rst_n && held_valid) check_response(held_sm, held_rsp, 1, held_index);
     if (rst_n && wb_valid && wb_ready) begin
       int k;
       k = wb.wb * Sectors + wb.sector;
@@ -398,6 +554,7 @@ module tb_data;
   task automatic drain();
     @(posedge clk);
     #1;
+    cycle++;
     cmd_valid <= 1'b0;
     command_percent = 0;
     repeat (400) begin
@@ -436,7 +593,7 @@ module tb_data;
     next.sm = 1;
     next.rsp.tag = 8'd7;
     next.rsp.kind = RspReadData;
-    expect_rsp(1, 7, RspReadData, StatusOk, 0, 1, model[sector][frame]);
+    expect_rsp(1, 7, RspReadData, StatusOk, 0, SectorBits, model[sector][frame]);
     @(posedge clk);
     #1;
     cmd <= next;
@@ -456,15 +613,217 @@ module tb_data;
     drain();
   endtask
 
+  // tag pipeline stand-in for directed sequences: one command a cycle
+  task automatic send(data_cmd_t next);
+    forever begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      rsp_ready = 1'b1;
+      wb_ready  = 1'b1;
+      if (!almost_full_seen) after_flag = 0;
+      if (!almost_full_seen || after_flag < InFlight) break;
+      cmd_valid <= 1'b0;
+    end
+    if (almost_full_seen) after_flag++;
+    sent[next.cmd]++;
+    cmd <= next;
+    cmd_valid <= 1'b1;
+  endtask
+
+  task automatic pause(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      cmd_valid <= 1'b0;
+    end
+  endtask
+
+  function automatic bit fresh(output data_cmd_t next);
+    int sm, tag;
+    next = '0;
+    next.rsp.epoch = {$urandom, $urandom};
+    if (!pick_tag(sm, tag)) return 0;
+    next.sm = SmIdWidth'(sm);
+    next.rsp.tag = ReqTagWidth'(tag);
+    return 1;
+  endfunction
+
+  task automatic settle_on_sector(output int sector, output int frame);
+    fills_on = 1;
+    while (!pick_valid(sector, frame)) run(1);
+    fills_on = 0;
+    drain();
+  endtask
+
+  // Same-sector stream, one command a cycle: an integer atomic of one kind,
+  // every integer kind in turn (Integers) or masked stores (Stores). Integer
+  // and store streams must answer one per cycle.
+  localparam int Integers = -1;
+  localparam int Stores = -2;
+
+  task automatic sector_stream(string name, int choice, amo_size_e width, int count);
+    data_cmd_t next;
+    int sector, frame, lane, first, last;
+    int keys[$];
+    amo_op_e kind;
+    settle_on_sector(sector, frame);
+    lane = $urandom_range(width == AmoSize64 ? 3 : 7);
+    for (int n = 0; n < count; n++) begin
+      // distinct tags, so that every response of the stream is timed
+      void'(fresh(next));
+      next.sm = SmIdWidth'(n % Cfg.NumSm);
+      next.rsp.tag = ReqTagWidth'(n / Cfg.NumSm);
+      if (expected.exists(key(next.sm, next.rsp.tag))) fail("stream tag in use");
+      if (choice == Stores) begin
+        make_rmw(next, sector, frame);
+      end else begin
+        kind = choice == Integers ? amo_op_e'(n % AmoFadd) : amo_op_e'(choice);
+        make_atomic(next, sector, frame, kind, width, lane, random_operand(kind));
+      end
+      keys.push_back(key(next.sm, next.rsp.tag));
+      response_cycle.delete(key(next.sm, next.rsp.tag));
+      send(next);
+    end
+    pause(1);
+    drain();
+    check_drained(name);
+    first = 32'h7fff_ffff;
+    last  = 0;
+    foreach (keys[i]) begin
+      if (!response_cycle.exists(keys[i])) continue;
+      if (response_cycle[keys[i]] < first) first = response_cycle[keys[i]];
+      if (response_cycle[keys[i]] > last) last = response_cycle[keys[i]];
+    end
+    $display("%s: %0d responses in %0d cycles", name, count, last - first + 1);
+    if (choice != AmoFadd && last - first + 1 != count)
+      fail($sformatf("%s: %0d responses took %0d cycles", name, count, last - first + 1));
+    fills_on = 1;
+  endtask
+
+  // two commands on one sector, the second a given number of cycles after the first
+  typedef enum int {
+    StepRead,
+    StepWrite,
+    StepRmw,
+    StepAtomic,
+    StepFadd,
+    StepReadout
+  } step_e;
+
+  function automatic void make_step(inout data_cmd_t next, input step_e step, input int sector,
+                                    input int frame);
+    unique case (step)
+      StepRead: begin
+        next.cmd = DataRead;
+        next.sector = SectorIdxWidth'(sector);
+        next.frame = MaxFrameWidth'(frame_of[frame]);
+        next.rsp.kind = RspReadData;
+        expect_rsp(next.sm, next.rsp.tag, RspReadData, StatusOk, 0, SectorBits,
+                   model[sector][frame]);
+      end
+      StepWrite: begin
+        next.cmd = DataWrite;
+        next.sector = SectorIdxWidth'(sector);
+        next.frame = MaxFrameWidth'(frame_of[frame]);
+        next.data = random_sector();
+        next.mask = '1;
+        next.rsp.kind = RspWriteAck;
+        model[sector][frame] = next.data;
+        expect_rsp(next.sm, next.rsp.tag, RspWriteAck, StatusOk, 0, 0, '0);
+      end
+      StepRmw: make_rmw(next, sector, frame);
+      StepAtomic: begin
+        amo_op_e   kind;
+        amo_size_e width;
+        kind  = amo_op_e'($urandom_range(AmoCas));
+        width = amo_size_e'($urandom_range(1));
+        make_atomic(next, sector, frame, kind, width, $urandom_range(width == AmoSize64 ? 3 : 7),
+                    random_operand(kind));
+      end
+      StepFadd: begin
+        longint unsigned argument;
+        argument = random_operand(AmoFadd);
+        make_atomic(next, sector, frame, AmoFadd, AmoSize32, $urandom_range(7), argument);
+      end
+      default: begin
+        if (!make_readout_of(next, frame, sector)) fail("no free write-back entry");
+        return;
+      end
+    endcase
+    maybe_hold(next, next.sm, next.rsp.tag);
+  endfunction
+
+  task automatic back_to_back();
+    data_cmd_t next;
+    int sector, frame;
+    settle_on_sector(sector, frame);
+    for (int first = StepRead; first <= StepReadout; first++) begin
+      for (int second = StepRead; second <= StepReadout; second++) begin
+        for (int gap = 0; gap < 5; gap++) begin
+          if (!fresh(next)) fail("no free tag");
+          make_step(next, step_e'(first), sector, frame);
+          send(next);
+          if (gap != 0) pause(gap);
+          if (!fresh(next)) fail("no free tag");
+          make_step(next, step_e'(second), sector, frame);
+          send(next);
+          pause($urandom_range(3));
+        end
+        if (readout_left.size() + done_expected.size() > Cfg.WbLines / 2) begin
+          drain();
+        end
+      end
+    end
+    pause(1);
+    drain();
+    check_drained("back to back");
+    fills_on = 1;
+  endtask
+
+  // single atomic on an idle unit
+  task automatic atomic_latency_probe();
+    data_cmd_t next;
+    int sector, frame, start;
+    settle_on_sector(sector, frame);
+    if (!fresh(next)) fail("no free tag");
+    make_atomic(next, sector, frame, AmoAdd, AmoSize32, 0, 64'd1);
+    send(next);
+    start = 0;
+    @(posedge clk);
+    #1;
+    cycle++;
+    cmd_valid <= 1'b0;
+    while (!rsp_valid && start < 20) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      start++;
+    end
+    $display("idle atomic latency: %0d cycles from command to response valid", start + 1);
+    if (start + 1 > 3) fail($sformatf("idle atomic latency %0d above 3", start + 1));
+    drain();
+    fills_on = 1;
+  endtask
+
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    // +seed=N reseeds, otherwise the simulator's own seed stands
+    seed = -1;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("build with %0d SMs and %0d-bit AXI beats, seed %0d", Cfg.NumSm, Cfg.AxiDataWidth,
+             seed);
     errors = 0;
     cycle = 0;
     max_latency = 0;
     hot = 0;
     fills_on = 1;
+    atomic_percent = 10;
+    hold_percent = 15;
+    held_responses = 0;
+    hinted_responses = 0;
+    atomic_responses = 0;
     for (int f = 0; f < Frames; f++) frame_of[f] = FrameWidth'($urandom);
     for (int f = 1; f < Frames; f++) begin
       for (int g = 0; g < f; g++) if (frame_of[f] == frame_of[g]) frame_of[f] = frame_of[f] + 1'b1;
@@ -493,17 +852,30 @@ module tb_data;
     drain();
     check_drained("backpressure");
 
-    // back-to-back merges on two frames
+    // back-to-back merges and atomics on two frames
     hot = 1;
     ready_percent = 90;
     command_percent = 100;
+    atomic_percent = 25;
     run(Cycles / 4);
     drain();
     check_drained("hot frames");
     hot = 0;
+    atomic_percent = 10;
+
+    // same-sector streams and every ordered pair of accesses to one sector
+    ready_percent = 100;
+    atomic_latency_probe();
+    sector_stream("32-bit add stream", AmoAdd, AmoSize32, 64);
+    sector_stream("64-bit add stream", AmoAdd, AmoSize64, 64);
+    sector_stream("32-bit integer mix stream", Integers, AmoSize32, 80);
+    sector_stream("64-bit integer mix stream", Integers, AmoSize64, 80);
+    sector_stream("masked store stream", Stores, AmoSize32, 64);
+    sector_stream("fp add stream", AmoFadd, AmoSize32, 40);
+    back_to_back();
 
     // reset under traffic, then traffic from the first cycle after it
-    ready_percent = 60;
+    ready_percent   = 60;
     command_percent = 80;
     run(Cycles / 8);
     rst_n = 1'b0;
@@ -511,7 +883,7 @@ module tb_data;
     fill_valid <= 1'b0;
     reset_model();
     @(posedge clk);
-    if (rsp_valid || wb_valid || fill_ready || done_valid || cmd_almost_full)
+    if (rsp_valid || held_valid || wb_valid || fill_ready || done_valid || cmd_almost_full)
       fail("outputs active in reset");
     #1 rst_n = 1'b1;
     run(Cycles / 8);
@@ -523,8 +895,15 @@ module tb_data;
              sent[DataFillDone], sent[DataReadout]);
     $display("responses %0d, readout sectors %0d, readout done %0d, errors %0d", responses,
              wb_beats, dones, errors);
+    $display("held responses %0d, hinted reads %0d, atomic results %0d", held_responses,
+             hinted_responses, atomic_responses);
     $display("longest response time with the router always ready: %0d cycles", max_latency);
     if (responses < 1000 || wb_beats < 100 || dones < 50) fail("too little traffic checked");
+    if (held_responses < 100 || hinted_responses < 100 || atomic_responses < 1000)
+      fail("too few held, hinted or atomic responses checked");
+    foreach (atomic_ops[k]) begin
+      if (atomic_ops[k] == 0) fail($sformatf("atomic operation %0d never sent", k));
+    end
     if (errors != 0) $fatal(1, "FAILED");
     $display("PASSED");
     $finish;

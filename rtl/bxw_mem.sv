@@ -2,6 +2,7 @@ module bxw_mem
   import bxw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
+    localparam int unsigned MshrIdWidth = mshr_id_width(Cfg),
     localparam int unsigned AxiDataWidth = Cfg.AxiDataWidth,
     localparam int unsigned AxiStrbWidth = Cfg.AxiDataWidth / 8
 ) (
@@ -24,11 +25,13 @@ module bxw_mem
     output logic                    r_last_o,
     input  logic                    r_ready_i,
 
-    // line write-backs from the mshr
-    input  logic                     aw_valid_i,
-    input  logic [   AxiIdWidth-1:0] aw_id_i,
-    input  logic [LineAddrWidth-1:0] aw_line_i,
-    output logic                     aw_ready_o,
+    // line write-backs and sector write-throughs from the mshr
+    input  logic                      aw_valid_i,
+    input  logic [    AxiIdWidth-1:0] aw_id_i,
+    input  logic [ LineAddrWidth-1:0] aw_line_i,
+    input  logic                      aw_sector_i,
+    input  logic [SectorIdxWidth-1:0] aw_sector_index_i,
+    output logic                      aw_ready_o,
 
     input  logic                    w_valid_i,
     input  logic [AxiDataWidth-1:0] w_data_i,
@@ -39,6 +42,21 @@ module bxw_mem
     output logic                  b_valid_o,
     output logic [AxiIdWidth-1:0] b_id_o,
     output logic [           1:0] b_resp_o,
+
+    // system-scope atomics from the mshr
+    input  logic                            amo_valid_i,
+    output logic                            amo_ready_o,
+    input  logic      [    MshrIdWidth-1:0] amo_id_i,
+    input  logic      [      AddrWidth-1:0] amo_addr_i,
+    input  amo_op_e                         amo_op_i,
+    input  amo_size_e                       amo_size_i,
+    input  logic      [AmoOperandWidth-1:0] amo_operand_i,
+    input  logic      [AmoOperandWidth-1:0] amo_compare_i,
+
+    output logic                       amo_done_valid_o,
+    output logic [    MshrIdWidth-1:0] amo_done_id_o,
+    output logic [AmoOperandWidth-1:0] amo_done_data_o,
+    output logic                       amo_done_error_o,
 
     // status and settings
     input  events_t                          events_i,
@@ -115,15 +133,28 @@ module bxw_mem
 );
 
   localparam int unsigned SliceDepth = 2;
+  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned BeatCountWidth = $clog2(beats_per_line(Cfg));
   localparam logic [7:0] LineBeats = 8'(beats_per_line(Cfg) - 1);
+  localparam logic [7:0] SectorBeats = 8'(beats_per_sector(Cfg) - 1);
   localparam logic [2:0] BeatSize = 3'($clog2(AxiStrbWidth));
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiable = 4'b0011;
+  localparam logic [AxiIdWidth-1:0] AtomicIdBase = AxiIdWidth'(128);
 
   typedef struct packed {
     logic [AxiIdWidth-1:0]    id;
     logic [LineAddrWidth-1:0] line;
   } address_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    logic [AddrWidth-1:0]  addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [5:0]            atop;
+  } write_address_t;
 
   typedef struct packed {
     logic [AxiDataWidth-1:0] data;
@@ -137,6 +168,12 @@ module bxw_mem
     logic [1:0]              resp;
     logic                    last;
   } read_beat_t;
+
+  // source of the w beats of one issued write address
+  typedef struct packed {
+    logic atomic;
+    logic sector;
+  } write_source_t;
 
   // no channel takes a transfer until the first cycle out of reset
   logic live_q;
@@ -186,14 +223,17 @@ module bxw_mem
   assign axi_arcache_o = CacheModifiable;
   assign axi_arprot_o = 3'b000;
 
-  // read data slice
+  // read data slice, atomic beats bypass it
   read_beat_t r_head;
   logic r_full;
   logic r_empty;
+  logic r_atomic;
   logic r_push;
 
-  assign axi_rready_o = live_q && !r_full;
-  assign r_push = axi_rvalid_i && axi_rready_o;
+  // rready follows the id of the beat, so an atomic beat never waits behind fills
+  assign r_atomic = axi_rid_i >= AtomicIdBase;
+  assign axi_rready_o = live_q && (r_atomic || !r_full);
+  assign r_push = axi_rvalid_i && axi_rready_o && !r_atomic;
 
   // verilator lint_off PINCONNECTEMPTY
   bxw_fifo #(
@@ -219,24 +259,131 @@ module bxw_mem
   assign r_resp_o = r_head.resp;
   assign r_last_o = r_head.last;
 
-  // write address slice
-  address_t aw_head;
+  // atomics
+  logic r_atomic_take;
+  logic b_atomic;
+  logic b_atomic_take;
+  logic atomic_aw_valid;
+  logic atomic_aw_ready;
+  logic [AxiIdWidth-1:0] atomic_aw_id;
+  logic [AddrWidth-1:0] atomic_aw_addr;
+  logic [2:0] atomic_aw_size;
+  logic [1:0] atomic_aw_burst;
+  logic [5:0] atomic_aw_atop;
+  logic atomic_w_valid;
+  logic atomic_w_ready;
+  logic [AxiDataWidth-1:0] atomic_w_data;
+  logic [AxiStrbWidth-1:0] atomic_w_strb;
+
+  assign r_atomic_take = axi_rvalid_i && axi_rready_o && r_atomic;
+  assign b_atomic = axi_bid_i >= AtomicIdBase;
+  assign b_atomic_take = axi_bvalid_i && axi_bready_o && b_atomic;
+
+  bxw_mem_atomic #(
+      .Cfg(Cfg)
+  ) u_atomic (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (live_q),
+      .amo_valid_i     (amo_valid_i),
+      .amo_ready_o     (amo_ready_o),
+      .amo_id_i        (amo_id_i),
+      .amo_addr_i      (amo_addr_i),
+      .amo_op_i        (amo_op_i),
+      .amo_size_i      (amo_size_i),
+      .amo_operand_i   (amo_operand_i),
+      .amo_compare_i   (amo_compare_i),
+      .aw_valid_o      (atomic_aw_valid),
+      .aw_ready_i      (atomic_aw_ready),
+      .aw_id_o         (atomic_aw_id),
+      .aw_addr_o       (atomic_aw_addr),
+      .aw_size_o       (atomic_aw_size),
+      .aw_burst_o      (atomic_aw_burst),
+      .aw_atop_o       (atomic_aw_atop),
+      .w_valid_o       (atomic_w_valid),
+      .w_ready_i       (atomic_w_ready),
+      .w_data_o        (atomic_w_data),
+      .w_strb_o        (atomic_w_strb),
+      .r_valid_i       (r_atomic_take),
+      .r_id_i          (axi_rid_i),
+      .r_data_i        (axi_rdata_i),
+      .r_error_i       (axi_rresp_i[1]),
+      .b_valid_i       (b_atomic_take),
+      .b_id_i          (axi_bid_i),
+      .b_error_i       (axi_bresp_i[1]),
+      .amo_done_valid_o(amo_done_valid_o),
+      .amo_done_id_o   (amo_done_id_o),
+      .amo_done_data_o (amo_done_data_o),
+      .amo_done_error_o(amo_done_error_o)
+  );
+
+  // write address order, the mshr and the atomics take turns
+  write_address_t aw_next;
+  write_address_t aw_head;
+  write_source_t order_next;
+  write_source_t order_head;
   logic aw_full;
   logic aw_empty;
   logic aw_push;
+  logic aw_space;
+  logic mshr_turn;
+  logic prefer_mshr_q;
+  logic order_full;
+  logic order_empty;
+  logic order_pop;
 
-  assign aw_ready_o = live_q && !aw_full;
-  assign aw_push = aw_valid_i && aw_ready_o;
+  assign aw_space = live_q && !aw_full && !order_full;
+  assign mshr_turn = !atomic_aw_valid || prefer_mshr_q;
+  assign aw_ready_o = aw_space && mshr_turn;
+  assign atomic_aw_ready = aw_space && !(aw_valid_i && mshr_turn);
+  assign aw_push = (aw_valid_i && aw_ready_o) || (atomic_aw_valid && atomic_aw_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_mshr_q <= 1'b1;
+    end else if (atomic_aw_valid && atomic_aw_ready) begin
+      prefer_mshr_q <= 1'b1;
+    end else if (aw_valid_i && aw_ready_o && atomic_aw_valid) begin
+      prefer_mshr_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (aw_valid_i && mshr_turn) begin
+      aw_next.id = aw_id_i;
+      aw_next.size = BeatSize;
+      aw_next.burst = BurstIncr;
+      aw_next.atop = '0;
+      if (aw_sector_i) begin
+        aw_next.addr = {aw_line_i, aw_sector_index_i, ByteIdxWidth'(0)};
+        aw_next.len  = SectorBeats;
+      end else begin
+        aw_next.addr = {aw_line_i, LineOffsetWidth'(0)};
+        aw_next.len  = LineBeats;
+      end
+      order_next = '{atomic: 1'b0, sector: aw_sector_i};
+    end else begin
+      aw_next = '{
+          id: atomic_aw_id,
+          addr: atomic_aw_addr,
+          len: '0,
+          size: atomic_aw_size,
+          burst: atomic_aw_burst,
+          atop: atomic_aw_atop
+      };
+      order_next = '{atomic: 1'b1, sector: 1'b0};
+    end
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   bxw_fifo #(
-      .T    (address_t),
+      .T    (write_address_t),
       .Depth(SliceDepth)
   ) u_aw_slice (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_i       (aw_push),
-      .data_i       ('{id: aw_id_i, line: aw_line_i}),
+      .data_i       (aw_next),
       .full_o       (aw_full),
       .pop_i        (axi_awvalid_o && axi_awready_i),
       .data_o       (aw_head),
@@ -244,26 +391,68 @@ module bxw_mem
       .count_o      (),
       .almost_full_o()
   );
+
+  bxw_fifo #(
+      .T    (write_source_t),
+      .Depth(OrderDepth)
+  ) u_order (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (aw_push),
+      .data_i       (order_next),
+      .full_o       (order_full),
+      .pop_i        (order_pop),
+      .data_o       (order_head),
+      .empty_o      (order_empty),
+      .count_o      (),
+      .almost_full_o()
+  );
   // verilator lint_on PINCONNECTEMPTY
 
   assign axi_awvalid_o = !aw_empty;
   assign axi_awid_o = aw_head.id;
-  assign axi_awaddr_o = {aw_head.line, LineOffsetWidth'(0)};
-  assign axi_awlen_o = LineBeats;
-  assign axi_awsize_o = BeatSize;
-  assign axi_awburst_o = BurstIncr;
+  assign axi_awaddr_o = aw_head.addr;
+  assign axi_awlen_o = aw_head.len;
+  assign axi_awsize_o = aw_head.size;
+  assign axi_awburst_o = aw_head.burst;
   assign axi_awcache_o = CacheModifiable;
   assign axi_awprot_o = 3'b000;
-  assign axi_awatop_o = 6'b000000;
+  assign axi_awatop_o = aw_head.atop;
 
-  // write data slice
+  // write data in the order of the write addresses
+  write_beat_t w_next;
   write_beat_t w_head;
   logic w_full;
   logic w_empty;
   logic w_push;
+  logic w_space;
+  logic mshr_w_move;
+  logic mshr_w_last;
+  logic [BeatCountWidth-1:0] beat_q;
 
-  assign w_ready_o = live_q && !w_full;
-  assign w_push = w_valid_i && w_ready_o;
+  assign w_space = live_q && !order_empty && !w_full;
+  assign w_ready_o = w_space && !order_head.atomic;
+  assign atomic_w_ready = w_space && order_head.atomic;
+  assign mshr_w_move = w_valid_i && w_ready_o;
+  assign mshr_w_last = 8'(beat_q) == (order_head.sector ? SectorBeats : LineBeats);
+  assign w_push = mshr_w_move || (atomic_w_valid && atomic_w_ready);
+  assign order_pop = (mshr_w_move && mshr_w_last) || (atomic_w_valid && atomic_w_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (mshr_w_move) begin
+      beat_q <= mshr_w_last ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (order_head.atomic) begin
+      w_next = '{data: atomic_w_data, strb: atomic_w_strb, last: 1'b1};
+    end else begin
+      w_next = '{data: w_data_i, strb: w_strb_i, last: mshr_w_last};
+    end
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   bxw_fifo #(
@@ -273,7 +462,7 @@ module bxw_mem
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_i       (w_push),
-      .data_i       ('{data: w_data_i, strb: w_strb_i, last: w_last_i}),
+      .data_i       (w_next),
       .full_o       (w_full),
       .pop_i        (axi_wvalid_o && axi_wready_i),
       .data_o       (w_head),
@@ -299,12 +488,12 @@ module bxw_mem
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= axi_bvalid_i && axi_bready_o;
+      b_valid_q <= axi_bvalid_i && axi_bready_o && !b_atomic;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (axi_bvalid_i && axi_bready_o) begin
+    if (axi_bvalid_i && axi_bready_o && !b_atomic) begin
       b_id_q   <= axi_bid_i;
       b_resp_q <= axi_bresp_i;
     end
@@ -347,29 +536,70 @@ module bxw_mem
   );
 
 `ifndef SYNTHESIS
+  localparam int unsigned ShadowDepth = 16;
+  localparam int unsigned ShadowPointerWidth = $clog2(ShadowDepth);
+
+  // burst lengths in write address order, to check the w bursts at the pins
+  logic [7:0] shadow_len_q[ShadowDepth];
+  logic [ShadowPointerWidth-1:0] shadow_write_q;
+  logic [ShadowPointerWidth-1:0] shadow_read_q;
+  logic [ShadowPointerWidth:0] shadow_count_q;
   logic [7:0] w_beat_q;
+  logic w_burst_end;
+
+  assign w_burst_end = axi_wvalid_o && axi_wready_i && axi_wlast_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (axi_wvalid_o && axi_wready_i) begin
-      w_beat_q <= axi_wlast_o ? '0 : w_beat_q + 1'b1;
+      shadow_write_q <= '0;
+      shadow_read_q  <= '0;
+      shadow_count_q <= '0;
+      w_beat_q       <= '0;
+    end else begin
+      if (aw_push) begin
+        shadow_write_q <= shadow_write_q + 1'b1;
+      end
+      if (w_burst_end) begin
+        shadow_read_q <= shadow_read_q + 1'b1;
+      end
+      shadow_count_q <= shadow_count_q + (ShadowPointerWidth + 1)'(aw_push) -
+          (ShadowPointerWidth + 1)'(w_burst_end);
+      if (axi_wvalid_o && axi_wready_i) begin
+        w_beat_q <= axi_wlast_o ? '0 : w_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_push) begin
+      shadow_len_q[shadow_write_q] <= aw_next.len;
     end
   end
 
   // axi outputs hold until the handshake
+  a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_arvalid_o && !axi_arready_i |=> axi_arvalid_o && $stable(
       axi_arid_o
   ) && $stable(
       axi_araddr_o
   ));
+  a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_awvalid_o && !axi_awready_i |=> axi_awvalid_o && $stable(
       axi_awid_o
   ) && $stable(
       axi_awaddr_o
+  ) && $stable(
+      axi_awlen_o
+  ) && $stable(
+      axi_awsize_o
+  ) && $stable(
+      axi_awburst_o
+  ) && $stable(
+      axi_awatop_o
   ));
+  a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_wvalid_o && !axi_wready_i |=> axi_wvalid_o && $stable(
       axi_wdata_o
@@ -378,6 +608,7 @@ module bxw_mem
   ) && $stable(
       axi_wlast_o
   ));
+  a_r_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       r_id_o
@@ -390,6 +621,7 @@ module bxw_mem
   ));
 
   // axi inputs from the memory follow the same rule
+  a_r_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_rvalid_i && !axi_rready_o |=> axi_rvalid_i && $stable(
       axi_rid_i
@@ -402,18 +634,25 @@ module bxw_mem
   ));
 
   // mshr requests follow it too
+  a_ar_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_valid_i && !ar_ready_o |=> ar_valid_i && $stable(
       ar_id_i
   ) && $stable(
       ar_line_i
   ));
+  a_aw_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_valid_i && !aw_ready_o |=> aw_valid_i && $stable(
       aw_id_i
   ) && $stable(
       aw_line_i
+  ) && $stable(
+      aw_sector_i
+  ) && $stable(
+      aw_sector_index_i
   ));
+  a_w_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_valid_i && !w_ready_o |=> w_valid_i && $stable(
       w_data_i
@@ -423,13 +662,32 @@ module bxw_mem
       w_last_i
   ));
 
-  // write bursts are exactly one line long
+  // plain writes keep below the atomic ids
+  a_aw_in_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_i |-> aw_id_i < AtomicIdBase);
+
+  // the mshr marks the last beat where its write address said
+  a_w_in_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_w_move |-> w_last_i == mshr_w_last);
+
+  // w bursts at the pins match the write address lengths in order
+  a_w_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_wvalid_o |-> axi_wlast_o == (w_beat_q == LineBeats));
+      axi_wvalid_o |-> shadow_count_q != '0 &&
+      axi_wlast_o == (w_beat_q == shadow_len_q[shadow_read_q]));
+  a_shadow_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(shadow_count_q) <= OrderDepth + SliceDepth);
+
+  // an atomic returns one read beat
+  a_atomic_single_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rvalid_i && r_atomic |-> axi_rlast_i);
 
   // nothing is accepted before the first cycle out of reset
+  a_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !live_q |-> !ar_ready_o && !aw_ready_o && !w_ready_o && !axi_rready_o && !axi_bready_o);
+      !live_q |-> !ar_ready_o && !aw_ready_o && !w_ready_o && !amo_ready_o && !axi_rready_o &&
+      !axi_bready_o);
 `endif
 
 endmodule

@@ -56,8 +56,11 @@ module bxw_ingress
   logic [   MaxSetIdWidth-1:0] winner_set        [Groups];
   logic [          Groups-1:0] winner_credit;
   logic [          Groups-1:0] winner_aged;
+  logic [          Groups-1:0] credit_want;
   logic [          Groups-1:0] credit_allow;
   logic [          Groups-1:0] credit_take;
+  logic [          Groups-1:0] credit_first;
+  logic                        credit_rotate;
 
   logic                        replay_head_valid;
   op_t                         replay_head_op;
@@ -129,6 +132,7 @@ module bxw_ingress
         .req_i               (member_req),
         .replay_entry_valid_i(replay_entry_valid_o),
         .replay_entry_line_i (replay_entry_line_o),
+        .credit_want_o       (credit_want[g]),
         .credit_allow_i      (credit_allow[g]),
         .credit_take_o       (credit_take[g]),
         .winner_valid_o      (winner_valid[g]),
@@ -249,8 +253,8 @@ module bxw_ingress
   end
 
   // credits are taken as a request enters its group register, and group g
-  // takes one only while more than its rotating rank are left, so the takers
-  // of one cycle never outnumber the count
+  // takes one only while more than its rank are left, so the takers of one
+  // cycle never outnumber the count
   always_comb begin
     credits_taken = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
@@ -258,19 +262,26 @@ module bxw_ingress
     end
   end
 
+  // the ranks move on only when the first group takes a credit or wants none,
+  // so credits that come back on a fixed beat cannot all go to one group
+  assign credit_rotate = (credit_first & (credit_take | ~credit_want)) != '0;
+
   for (genvar g = 0; g < Groups; g++) begin : gen_credit_rank
     logic [GroupIndexWidth-1:0] rank_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rank_q <= GroupIndexWidth'(g);
-      end else if (rank_q == '0) begin
-        rank_q <= GroupIndexWidth'(Groups - 1);
-      end else begin
-        rank_q <= rank_q - 1'b1;
+      end else if (credit_rotate) begin
+        if (rank_q == '0) begin
+          rank_q <= GroupIndexWidth'(Groups - 1);
+        end else begin
+          rank_q <= rank_q - 1'b1;
+        end
       end
     end
 
+    assign credit_first[g] = (rank_q == '0);
     assign credit_allow[g] = (credit_count_q > CreditWidth'(rank_q));
   end
 
@@ -320,6 +331,10 @@ module bxw_ingress
     $error(
         "bxw_ingress: %0d issue credits, more than %0d", $sampled(credit_count_q), Cfg.IssueCredits
     );
+
+  one_first_credit_rank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(credit_first))
+  else $error("bxw_ingress: issue credit ranks are not a rotation");
 
   stores_carry_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

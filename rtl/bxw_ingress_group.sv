@@ -22,6 +22,7 @@ module bxw_ingress_group
     input logic [LineAddrWidth-1:0] replay_entry_line_i [Cfg.ReplayDepth],
 
     // issue credits
+    output logic credit_want_o,
     input  logic credit_allow_i,
     output logic credit_take_o,
 
@@ -171,6 +172,7 @@ module bxw_ingress_group
     end
   end
 
+  assign credit_want_o   = (head_present & ~hazard & needs_credit) != '0;
   assign credit_take_o   = load && ((needs_credit & grant) != '0);
   assign winner_valid_o  = winner_valid_q;
   assign winner_req_o    = winner_req_q;

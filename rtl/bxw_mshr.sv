@@ -20,6 +20,7 @@ module bxw_mshr
     input  logic         [LineAddrWidth-1:0] cam_line_i,
     output logic                             cam_hit_o,
     output logic         [  MshrIdWidth-1:0] cam_index_o,
+    output logic                             tracker_cam_hit_o,
     input  logic         [  MshrIdWidth-1:0] status_index_i,
     output mshr_status_t                     status_o,
 
@@ -45,6 +46,11 @@ module bxw_mshr
     input logic         [MshrIdWidth-1:0] filldone_index_i,
     input logic                           free_valid_i,
     input logic         [MshrIdWidth-1:0] free_index_i,
+
+    // invalidation jobs
+    input logic                  job_done_valid_i,
+    input logic [JobIdWidth-1:0] job_done_index_i,
+    input logic                  target_hold_ok_i,
 
     // operations into t1
     output logic inject_valid_o,
@@ -135,6 +141,10 @@ module bxw_mshr
   logic      [           Mshrs-1:0] checking_q;
   logic      [           Mshrs-1:0] closed_q;
   logic      [           Mshrs-1:0] error_q;
+  logic      [           Mshrs-1:0] victim_wait_q;
+  logic      [           Mshrs-1:0] own_wait_q;
+  logic      [      JobIdWidth-1:0] victim_job_q       [      Mshrs];
+  logic      [      JobIdWidth-1:0] own_job_q          [      Mshrs];
   logic      [       BeatWidth-1:0] beat_q             [      Mshrs];
   logic      [TargetCountWidth-1:0] count_q            [      Mshrs];
   logic      [   LineAddrWidth-1:0] line_q             [      Mshrs];
@@ -150,6 +160,10 @@ module bxw_mshr
 
   // line lookup
   logic      [           Mshrs-1:0] cam_match;
+
+  // job waits
+  logic                             alloc_victim_wait;
+  logic                             alloc_own_wait;
 
   // read issue
   logic      [           Mshrs-1:0] eligible;
@@ -256,6 +270,18 @@ module bxw_mshr
   );
 
 
+  // a job that dies in the allocation cycle was still live when t3 looked it up
+  always_comb begin
+    alloc_victim_wait = alloc_i.wait_victim;
+    alloc_own_wait    = alloc_i.wait_own;
+    if (job_done_valid_i && job_done_index_i == alloc_i.wait_victim_job) begin
+      alloc_victim_wait = 1'b0;
+    end
+    if (job_done_valid_i && job_done_index_i == alloc_i.wait_own_job) begin
+      alloc_own_wait = 1'b0;
+    end
+  end
+
   // entries
   for (genvar i = 0; i < Mshrs; i++) begin : gen_entry
     logic alloc_here;
@@ -267,6 +293,8 @@ module bxw_mshr
     logic issue_here;
     logic beat_here;
     logic close_here;
+    logic victim_done_here;
+    logic own_done_here;
 
     assign alloc_here   = alloc_valid_i && alloc_index_o == MshrIdWidth'(i);
     assign append_here  = append_valid_i && append_index == MshrIdWidth'(i);
@@ -278,6 +306,9 @@ module bxw_mshr
     assign beat_here    = beat_take && beat_index == MshrIdWidth'(i);
     assign close_here   = close_valid && stage_index_q == MshrIdWidth'(i);
 
+    assign victim_done_here = job_done_valid_i && victim_job_q[i] == job_done_index_i;
+    assign own_done_here    = job_done_valid_i && own_job_q[i] == job_done_index_i;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[i]        <= 1'b0;
@@ -286,6 +317,8 @@ module bxw_mshr
         checking_q[i]     <= 1'b0;
         closed_q[i]       <= 1'b0;
         error_q[i]        <= 1'b0;
+        victim_wait_q[i]  <= 1'b0;
+        own_wait_q[i]     <= 1'b0;
         beat_q[i]         <= '0;
         count_q[i]        <= '0;
       end else if (alloc_here) begin
@@ -295,6 +328,8 @@ module bxw_mshr
         checking_q[i]     <= 1'b0;
         closed_q[i]       <= 1'b0;
         error_q[i]        <= 1'b0;
+        victim_wait_q[i]  <= alloc_victim_wait;
+        own_wait_q[i]     <= alloc_own_wait;
         beat_q[i]         <= '0;
         count_q[i]        <= TargetCountWidth'(1);
       end else begin
@@ -303,6 +338,12 @@ module bxw_mshr
         end
         if (readout_here) begin
           victim_ready_q[i] <= 1'b1;
+        end
+        if (victim_done_here) begin
+          victim_wait_q[i] <= 1'b0;
+        end
+        if (own_done_here) begin
+          own_wait_q[i] <= 1'b0;
         end
         if (pick_here) begin
           checking_q[i] <= 1'b1;
@@ -332,11 +373,16 @@ module bxw_mshr
         line_q[i]         <= alloc_i.line;
         frame_q[i]        <= alloc_i.frame;
         fill_sectors_q[i] <= alloc_i.fill_sectors;
+        victim_job_q[i]   <= alloc_i.wait_victim_job;
+        own_job_q[i]      <= alloc_i.wait_own_job;
       end
     end
 
     assign cam_match[i] = valid_q[i] && line_q[i] == cam_line_i;
-    assign eligible[i]  = valid_q[i] && victim_ready_q[i] && !issued_q[i] && !checking_q[i];
+
+    // ready bits are all registers, so a job done reaches the pick one cycle later
+    assign eligible[i] = valid_q[i] && victim_ready_q[i] && !victim_wait_q[i] && !own_wait_q[i] &&
+        !issued_q[i] && !checking_q[i];
   end
 
   always_ff @(posedge clk_i) begin
@@ -537,7 +583,8 @@ module bxw_mshr
       .info_count_i       (count_q[info_index]),
       .inject_valid_o     (inject_valid_o),
       .inject_op_o        (inject_op_o),
-      .inject_ready_i     (inject_ready_i)
+      .inject_ready_i     (inject_ready_i),
+      .target_hold_ok_i   (target_hold_ok_i)
   );
 
 
@@ -595,6 +642,8 @@ module bxw_mshr
       .b_resp_i     (b_resp_i),
       .read_line_i  (p1_line_q),
       .read_match_o (tracker_read_match),
+      .cam_line_i   (cam_line_i),
+      .cam_hit_o    (tracker_cam_hit_o),
       .write_line_i (check_line),
       .write_index_i(check_tracker),
       .write_match_o(check_blocked),
@@ -690,6 +739,55 @@ module bxw_mshr
   ) && $stable(
       ar_line_o
   ));
+
+  // job waits
+  a_ar_jobs_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_push |-> !victim_wait_q[p2_index_q] && !own_wait_q[p2_index_q]);
+  a_ar_head_jobs_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_o |-> !victim_wait_q[ar_head.index] && !own_wait_q[ar_head.index]);
+  a_wait_before_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((victim_wait_q | own_wait_q) & (~valid_q | issued_q | checking_q)) == '0);
+
+  // previous cycle kept in plain registers, because the checks below sit in a generate loop
+  logic [     Mshrs-1:0] victim_wait_past_q;
+  logic [     Mshrs-1:0] own_wait_past_q;
+  logic [     Mshrs-1:0] alloc_past_q;
+  logic                  done_past_valid_q;
+  logic [JobIdWidth-1:0] done_past_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_wait_past_q <= '0;
+      own_wait_past_q    <= '0;
+      alloc_past_q       <= '0;
+      done_past_valid_q  <= 1'b0;
+      done_past_index_q  <= '0;
+    end else begin
+      victim_wait_past_q <= victim_wait_q;
+      own_wait_past_q    <= own_wait_q;
+      alloc_past_q       <= alloc_valid_i ? Mshrs'(1) << alloc_index_o : '0;
+      done_past_valid_q  <= job_done_valid_i;
+      done_past_index_q  <= job_done_index_i;
+    end
+  end
+
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_wait_checks
+    a_victim_wait_cleared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        victim_wait_past_q[i] && !victim_wait_q[i] && !alloc_past_q[i] |->
+        done_past_valid_q && done_past_index_q == victim_job_q[i]);
+    a_own_wait_cleared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        own_wait_past_q[i] && !own_wait_q[i] && !alloc_past_q[i] |->
+        done_past_valid_q && done_past_index_q == own_job_q[i]);
+    a_wait_set_by_alloc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!victim_wait_past_q[i] && victim_wait_q[i] || !own_wait_past_q[i] && own_wait_q[i]) |->
+        alloc_past_q[i]);
+  end
 
   // read beats
   a_beat_expected :

@@ -42,15 +42,18 @@ module bxw_mshr_targets
     // operations into t1
     output logic inject_valid_o,
     output op_t  inject_op_o,
-    input  logic inject_ready_i
+    input  logic inject_ready_i,
+    input  logic target_hold_ok_i
 );
 
   localparam int unsigned Mshrs = Cfg.Mshrs;
   localparam int unsigned Targets = Cfg.Targets;
   localparam int unsigned PoolEntries = Cfg.PoolEntries;
   localparam int unsigned QueueCountWidth = $clog2(Cfg.Mshrs + 1);
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned PassDepth = 2;
+  localparam int unsigned PassCountWidth = $clog2(PassDepth + 1);
+  localparam int unsigned TargetQueueDepth = 4;
+  localparam int unsigned TargetQueueCountWidth = $clog2(TargetQueueDepth + 1);
 
   typedef struct packed {
     logic    store_data;
@@ -146,15 +149,31 @@ module bxw_mshr_targets
   op_t                                   target_op;
   req_t                                  target_req;
 
-  // output
-  logic    [          OutCountWidth-1:0] out_credit_q;
-  logic                                  out_push;
-  op_t                                   out_push_op;
-  logic                                  out_pop;
-  logic                                  out_full;
-  logic                                  out_empty;
-  logic                                  out_almost_full;
-  logic    [          OutCountWidth-1:0] out_count;
+  // output queues
+  logic    [         PassCountWidth-1:0] pass_credit_q;
+  logic                                  pass_pop;
+  logic                                  pass_full;
+  logic                                  pass_empty;
+  logic                                  pass_almost_full;
+  logic    [         PassCountWidth-1:0] pass_count;
+  op_t                                   pass_head;
+  logic    [  TargetQueueCountWidth-1:0] target_credit_q;
+  logic                                  target_pop;
+  logic                                  target_full;
+  logic                                  target_empty;
+  logic                                  target_almost_full;
+  logic    [  TargetQueueCountWidth-1:0] target_count;
+  op_t                                   target_head;
+
+  // injection choice
+  logic                                  pass_offer;
+  logic                                  target_offer;
+  logic                                  target_first;
+  logic                                  choose_target;
+  logic                                  inject_taken;
+  logic                                  stalled_q;
+  logic                                  stalled_target_q;
+  logic                                  target_turn_q;
 
   // target ram, one lane per target
   assign write_record.store_data = write_store_data_i;
@@ -312,7 +331,7 @@ module bxw_mshr_targets
   // word read, replays first because they free entries
   assign seq_free_next  = !seq_active_q || seq_emit_last;
   assign start_targets  = !replay_empty && seq_free_next && !(s1_valid_q && s1_targets_q);
-  assign start_filldone = !start_targets && !done_empty && !seq_emit && out_credit_q != '0;
+  assign start_filldone = !start_targets && !done_empty && pass_credit_q != '0;
   assign start_index    = start_targets ? replay_head : done_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,6 +373,7 @@ module bxw_mshr_targets
       descriptor.tag                                  = record[j].target.tag;
       descriptor.sector                               = record[j].target.sector;
       descriptor.credit                               = record[j].target.credit;
+      descriptor.system                               = record[j].target.scope == ScopeSystem;
       descriptors[j*FillTargetWidth+:FillTargetWidth] = descriptor;
       if (served[j]) begin
         read_sms[record[j].target.sm] = 1'b1;
@@ -388,7 +408,7 @@ module bxw_mshr_targets
 
   // target sequencer, one target per cycle in arrival order
   assign seq_record    = seq_word_q[seq_next_q*RecordWidth+:RecordWidth];
-  assign seq_emit      = seq_active_q && out_credit_q != '0;
+  assign seq_emit      = seq_active_q && target_credit_q != '0;
   assign seq_emit_last = seq_emit && seq_next_q == seq_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,37 +483,76 @@ module bxw_mshr_targets
     target_op.pool         = s2_record_q.target.pool;
   end
 
-  // output queue; credits count the operations already launched toward it
-  assign out_push    = filldone_push || s2_valid_q;
-  assign out_push_op = s2_valid_q ? target_op : filldone_op;
-  assign out_pop     = inject_valid_o && inject_ready_i;
-
+  // output queues; credits count the operations already launched toward them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_credit_q <= OutCountWidth'(OutDepth);
+      pass_credit_q   <= PassCountWidth'(PassDepth);
+      target_credit_q <= TargetQueueCountWidth'(TargetQueueDepth);
     end else begin
-      out_credit_q <= out_credit_q - OutCountWidth'(start_filldone || seq_emit) + OutCountWidth'(out_pop);
+      pass_credit_q <= pass_credit_q - PassCountWidth'(start_filldone) + PassCountWidth'(pass_pop);
+      target_credit_q <= target_credit_q - TargetQueueCountWidth'(seq_emit) +
+          TargetQueueCountWidth'(target_pop);
     end
   end
 
   bxw_fifo #(
       .T         (op_t),
-      .Depth     (OutDepth),
-      .AlmostFull(OutDepth)
-  ) u_out (
+      .Depth     (PassDepth),
+      .AlmostFull(PassDepth)
+  ) u_pass_out (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_i       (out_push),
-      .data_i       (out_push_op),
-      .full_o       (out_full),
-      .pop_i        (out_pop),
-      .data_o       (inject_op_o),
-      .empty_o      (out_empty),
-      .count_o      (out_count),
-      .almost_full_o(out_almost_full)
+      .push_i       (filldone_push),
+      .data_i       (filldone_op),
+      .full_o       (pass_full),
+      .pop_i        (pass_pop),
+      .data_o       (pass_head),
+      .empty_o      (pass_empty),
+      .count_o      (pass_count),
+      .almost_full_o(pass_almost_full)
   );
 
-  assign inject_valid_o = !out_empty;
+  bxw_fifo #(
+      .T         (op_t),
+      .Depth     (TargetQueueDepth),
+      .AlmostFull(TargetQueueDepth)
+  ) u_target_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (s2_valid_q),
+      .data_i       (target_op),
+      .full_o       (target_full),
+      .pop_i        (target_pop),
+      .data_o       (target_head),
+      .empty_o      (target_empty),
+      .count_o      (target_count),
+      .almost_full_o(target_almost_full)
+  );
+
+  // fill-done passes go ahead of held targets, and a waiting target is withdrawn when the hold flag falls
+  assign pass_offer     = !pass_empty;
+  assign target_offer   = !target_empty && target_hold_ok_i;
+  assign target_first   = stalled_q ? stalled_target_q : target_turn_q;
+  assign choose_target  = target_offer && (!pass_offer || target_first);
+  assign inject_valid_o = pass_offer || target_offer;
+  assign inject_op_o    = choose_target ? target_head : pass_head;
+  assign inject_taken   = inject_valid_o && inject_ready_i;
+  assign pass_pop       = inject_taken && !choose_target;
+  assign target_pop     = inject_taken && choose_target;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q        <= 1'b0;
+      stalled_target_q <= 1'b0;
+      target_turn_q    <= 1'b0;
+    end else begin
+      stalled_q        <= inject_valid_o && !inject_ready_i;
+      stalled_target_q <= choose_target;
+      if (inject_taken) begin
+        target_turn_q <= !choose_target;
+      end
+    end
+  end
 
   // per-entry injection state
   for (genvar i = 0; i < Mshrs; i++) begin : gen_entry
@@ -563,13 +622,18 @@ module bxw_mshr_targets
       filldone_valid_i |-> done_sent_q[filldone_index_i] && !(filldone_push && s1_index_q == filldone_index_i));
   a_replay_has_targets :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_targets_q |-> remaining && !seq_active_q);
-  a_single_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(filldone_push && s2_valid_q));
-  a_out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> !out_full && !out_almost_full);
-  a_out_credit :
+  a_done_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(out_credit_q) + int'(out_count) + int'(filldone_push) + int'(s2_valid_q) == OutDepth);
+      filldone_push |-> !pass_full && !pass_almost_full);
+  a_done_out_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(pass_credit_q) + int'(pass_count) + int'(filldone_push) == PassDepth);
+  a_target_out_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q |-> !target_full && !target_almost_full);
+  a_target_out_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(target_credit_q) + int'(target_count) + int'(s2_valid_q) == TargetQueueDepth);
 
   // every target of an entry is injected before the tag pipeline frees it
   a_free_after_last :
@@ -581,11 +645,23 @@ module bxw_mshr_targets
   a_no_inject_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> !last_sent_q[s2_index_q]);
 
+  // targets only while the read slots last, and fill-done passes never wait for them
+  a_target_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inject_taken && inject_op_o.op_type == OpTarget |-> target_hold_ok_i);
+  a_filldone_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_empty |-> inject_valid_o);
+  a_queue_kinds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pass_empty || pass_head.op_type == OpFillDone) &&
+      (target_empty || target_head.op_type == OpTarget));
   a_inject_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inject_valid_o && !inject_ready_i |=> inject_valid_o && $stable(
       inject_op_o
-  ));
+  ) || $past(
+      choose_target
+  ) && !target_hold_ok_i);
 `endif
 
 endmodule

@@ -27,6 +27,10 @@ module bxw_mshr_tracker
     input  logic [LineAddrWidth-1:0] read_line_i,
     output logic                     read_match_o,
 
+    // line held by any entry, for the victim fill check at t2
+    input  logic [LineAddrWidth-1:0] cam_line_i,
+    output logic                     cam_hit_o,
+
     // line written by another entry awaiting its response, for the drain
     input  logic [ LineAddrWidth-1:0] write_line_i,
     input  logic [TrackerIdWidth-1:0] write_index_i,
@@ -47,6 +51,7 @@ module bxw_mshr_tracker
 
   logic [TrackerIdWidth-1:0] b_index;
   logic [      Trackers-1:0] read_hit;
+  logic [      Trackers-1:0] cam_hit;
   logic [      Trackers-1:0] write_hit;
 
   assign b_index = b_id_i[TrackerIdWidth-1:0];
@@ -83,11 +88,13 @@ module bxw_mshr_tracker
     end
 
     assign read_hit[i] = valid_q[i] && line_q[i] == read_line_i;
+    assign cam_hit[i] = valid_q[i] && line_q[i] == cam_line_i;
     assign write_hit[i] = in_flight_q[i] && line_q[i] == write_line_i &&
         write_index_i != TrackerIdWidth'(i);
   end
 
   assign read_match_o  = |read_hit;
+  assign cam_hit_o     = |cam_hit;
   assign write_match_o = |write_hit;
 
   bxw_mshr_free_list #(

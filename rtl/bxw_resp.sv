@@ -21,17 +21,18 @@ module bxw_resp
 );
 
   localparam int unsigned SmIndexWidth = (Cfg.NumSm > 1) ? $clog2(Cfg.NumSm) : 1;
-  localparam int unsigned RankWidth = (Sources > 1) ? $clog2(Sources) : 1;
+  localparam int unsigned SourceIndexWidth = (Sources > 1) ? $clog2(Sources) : 1;
   localparam int unsigned RspWidth = $bits(rsp_t);
   localparam int unsigned QueueCountWidth = $clog2(Cfg.RspQueueDepth + 1);
 
   logic                    active_q;
-  logic [   RankWidth-1:0] rank_q     [  Sources];
   logic [     Sources-1:0] accept;
   logic [SmIndexWidth-1:0] target     [  Sources];
   logic [   Cfg.NumSm-1:0] queue_full;
   logic [   Cfg.NumSm-1:0] push;
   logic [    RspWidth-1:0] push_bits  [Cfg.NumSm];
+  logic [     Sources-1:0] grant      [Cfg.NumSm];
+  logic [     Sources-1:0] granted;
 
   if (Sources == 0) begin : gen_parameter_check
     $error("bxw_resp: at least one source is needed");
@@ -46,45 +47,49 @@ module bxw_resp
     end
   end
 
-  // sources aiming at one sm in the same cycle are served lowest rotating
-  // rank first, so none of them starves
+  // sources
   for (genvar k = 0; k < Sources; k++) begin : gen_source
-    logic [Sources-1:0] outranked;
-
     assign target[k] = rsp_sm_i[k][SmIndexWidth-1:0];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rank_q[k] <= RankWidth'(k);
-      end else if (rank_q[k] == '0) begin
-        rank_q[k] <= RankWidth'(Sources - 1);
-      end else begin
-        rank_q[k] <= rank_q[k] - 1'b1;
-      end
-    end
-
-    for (genvar j = 0; j < Sources; j++) begin : gen_rival
-      if (j == k) begin : gen_self
-        assign outranked[j] = 1'b0;
-      end else begin : gen_other
-        assign outranked[j] = rsp_valid_i[j] && (rsp_sm_i[j] == rsp_sm_i[k]) &&
-            (rank_q[j] < rank_q[k]);
-      end
-    end
-
-    assign rsp_ready_o[k] = active_q && !queue_full[target[k]] && (outranked == '0);
+    assign rsp_ready_o[k] = active_q && !queue_full[target[k]] && granted[k];
     assign accept[k] = rsp_valid_i[k] && rsp_ready_o[k];
+  end
+
+  // a request holds its grant until its queue takes it
+  always_comb begin
+    granted = '0;
+    for (int unsigned s = 0; s < Cfg.NumSm; s++) begin
+      granted = granted | grant[s];
+    end
   end
 
   // per-sm output queues
   for (genvar s = 0; s < Cfg.NumSm; s++) begin : gen_sm
-    logic [        Sources-1:0] hit;
-    logic                       empty;
+    logic [         Sources-1:0] request;
+    logic [         Sources-1:0] hit;
+    logic                        empty;
     // verilator lint_off UNUSEDSIGNAL
-    // the ready back to the sources uses the full flag only
-    logic [QueueCountWidth-1:0] count;
-    logic                       almost_full;
+    // the selects use the one-hot grant, and the ready uses the full flag only
+    logic [SourceIndexWidth-1:0] grant_index;
+    logic [ QueueCountWidth-1:0] count;
+    logic                        almost_full;
     // verilator lint_on UNUSEDSIGNAL
+
+    always_comb begin
+      for (int unsigned k = 0; k < Sources; k++) begin
+        request[k] = rsp_valid_i[k] && (32'(target[k]) == s);
+      end
+    end
+
+    bxw_rr_arb #(
+        .Requesters(Sources)
+    ) u_arbiter (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (request),
+        .grant_o      (grant[s]),
+        .grant_index_o(grant_index),
+        .advance_i    (push[s])
+    );
 
     always_comb begin
       hit          = '0;

@@ -15,6 +15,14 @@ module tb_mshr;
   localparam int unsigned Phases = 2;
   localparam int unsigned PhaseCycles = 12000;
   localparam int unsigned DrainLimit = 6000;
+  localparam int unsigned Jobs = Cfg.Jobs;
+  localparam int unsigned JobLife = 150;
+  localparam int unsigned JobReuseDelay = 5;
+  // generous bound on the read issue once the last wait of an entry is gone
+  localparam int unsigned ReadBound = 16;
+  localparam int unsigned WaitCycles = 30;
+  localparam int unsigned EventBound = 400;
+  localparam int unsigned DirectedChecks = 24;
 
   logic clk;
   logic rst_n;
@@ -22,6 +30,7 @@ module tb_mshr;
   logic [LineAddrWidth-1:0] cam_line;
   logic cam_hit;
   logic [MshrIdWidth-1:0] cam_index;
+  logic tracker_cam_hit;
   logic [MshrIdWidth-1:0] status_index;
   mshr_status_t status;
   logic alloc_ok;
@@ -40,6 +49,9 @@ module tb_mshr;
   logic [MshrIdWidth-1:0] filldone_index;
   logic free_valid;
   logic [MshrIdWidth-1:0] free_index;
+  logic job_done_valid;
+  logic [JobIdWidth-1:0] job_done_index;
+  logic target_hold_ok;
   logic inject_valid;
   op_t inject_op;
   logic inject_ready;
@@ -74,6 +86,7 @@ module tb_mshr;
   logic b_valid;
   logic [AxiIdWidth-1:0] b_id;
   logic [1:0] b_resp;
+  logic [LineAddrWidth-1:0] error_line;
   events_t events;
 
   bxw_mshr #(
@@ -84,6 +97,7 @@ module tb_mshr;
       .cam_line_i          (cam_line),
       .cam_hit_o           (cam_hit),
       .cam_index_o         (cam_index),
+      .tracker_cam_hit_o   (tracker_cam_hit),
       .status_index_i      (status_index),
       .status_o            (status),
       .alloc_ok_o          (alloc_ok),
@@ -102,6 +116,9 @@ module tb_mshr;
       .filldone_index_i    (filldone_index),
       .free_valid_i        (free_valid),
       .free_index_i        (free_index),
+      .job_done_valid_i    (job_done_valid),
+      .job_done_index_i    (job_done_index),
+      .target_hold_ok_i    (target_hold_ok),
       .inject_valid_o      (inject_valid),
       .inject_op_o         (inject_op),
       .inject_ready_i      (inject_ready),
@@ -136,6 +153,7 @@ module tb_mshr;
       .b_valid_i           (b_valid),
       .b_id_i              (b_id),
       .b_resp_i            (b_resp),
+      .error_line_o        (error_line),
       .events_o            (events)
   );
 
@@ -167,6 +185,17 @@ module tb_mshr;
   logic         [   SectorBits-1:0] store_data  [          Mshrs] [      $];
   int                               next_target [          Mshrs];
 
+  // job waits of the entries and the jobs the testbench keeps live
+  bit                               victim_wait [          Mshrs];
+  int                               victim_job  [          Mshrs];
+  bit                               own_wait    [          Mshrs];
+  int                               own_job     [          Mshrs];
+  bit                               had_wait    [          Mshrs];
+  bit                               job_live    [           Jobs];
+  int                               job_death   [           Jobs];
+  int                               job_reusable[           Jobs];
+  int                               done_now;
+
   // write-back entries and trackers
   bit                               wb_used     [    Cfg.WbLines];
   int                               wb_tracker  [    Cfg.WbLines];
@@ -176,8 +205,10 @@ module tb_mshr;
   logic         [      Sectors-1:0] wb_written  [    Cfg.WbLines];
   int                               wb_owner    [    Cfg.WbLines];
   bit                               tracker_live[   Cfg.Trackers];
+  bit                               tracker_seen[   Cfg.Trackers];
   logic         [LineAddrWidth-1:0] tracker_line[   Cfg.Trackers];
   bit                               pool_used   [Cfg.PoolEntries];
+  logic         [LineAddrWidth-1:0] error_lines [              $];
 
   // queues of expected traffic
   typedef struct {
@@ -224,11 +255,65 @@ module tb_mshr;
   int     writebacks_run;
   int     reads_behind_writes;
   int     appends_after_last_beat;
+  int     waits_set;
+  int     waits_cleared_at_alloc;
+  int     reads_after_waits;
+  int     tracker_hits;
+  int     tracker_misses;
+  int     held_target_cycles;
+  int     passes_while_held;
+  int     directed_checks;
   bit     traffic_on;
+
+  // directed stimulus, taken by drive in place of the random one
+  typedef struct {
+    bit                       valid;
+    logic [LineAddrWidth-1:0] line;
+    bit                       dirty;
+    logic [LineAddrWidth-1:0] victim;
+    req_kind_e                kind;
+    bit                       wait_victim;
+    int                       victim_job;
+    bit                       wait_own;
+    int                       own_job;
+    int                       done_job;
+  } alloc_request_t;
+
+  bit                                 directed_on;
+  alloc_request_t                     forced_alloc;
+  int                                 forced_alloc_index;
+  bit                                 forced_append;
+  int                                 forced_append_index;
+  req_kind_e                          forced_append_kind;
+  int                                 forced_done;
+  bit                                 forced_cam;
+  logic           [LineAddrWidth-1:0] forced_cam_line;
+  bit                                 forced_hold;
+  bit                                 forced_inject_ready;
 
   function automatic void fail(string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // a live job, or the one dying in this cycle, which t3 still saw live
+  function automatic int pick_job(int exclude);
+    int start;
+    if (done_now >= 0 && done_now != exclude && $urandom_range(3) == 0) return done_now;
+    start = $urandom_range(Jobs - 1);
+    for (int k = 0; k < Jobs; k++) begin
+      int j;
+      j = (start + k) % Jobs;
+      if (job_live[j] && j != exclude) return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic void clear_waits(int job);
+    for (int i = 0; i < Mshrs; i++) begin
+      if (victim_wait[i] && victim_job[i] == job) victim_wait[i] = 1'b0;
+      if (own_wait[i] && own_job[i] == job) own_wait[i] = 1'b0;
+    end
   endfunction
 
   function automatic logic [AxiDataWidth-1:0] beat_pattern(logic [LineAddrWidth-1:0] address,
@@ -278,7 +363,7 @@ module tb_mshr;
     end else begin
       target.kind = ReqAtomic;
     end
-    target.scope    = scope_e'($urandom_range(1));
+    target.scope    = scope_e'($urandom_range(2));
     target.sm       = SmIdWidth'($urandom_range(Cfg.NumSm - 1));
     target.tag      = ReqTagWidth'($urandom());
     target.sector   = SectorIdxWidth'($urandom());
@@ -314,8 +399,10 @@ module tb_mshr;
       if (j < targets[index].size() && (fill_error[index] || j < first_update)) begin
         sms[targets[index][j].sm] = 1'b1;
         if (!descriptor.valid || descriptor.kind != targets[index][j].kind || descriptor.tracked ||
+            descriptor.hint || descriptor.system != (targets[index][j].scope == ScopeSystem) ||
             descriptor.sm != targets[index][j].sm || descriptor.tag != targets[index][j].tag ||
-            descriptor.sector != targets[index][j].sector) begin
+            descriptor.sector != targets[index][j].sector ||
+            descriptor.credit != targets[index][j].credit) begin
           fail($sformatf("fill-done descriptor %0d of entry %0d", j, index));
         end
       end else if (descriptor.valid) begin
@@ -396,15 +483,55 @@ module tb_mshr;
       wb_write.data   = wb_data[index][readout_sector[0]];
     end
 
-    inject_ready = $urandom_range(9) < 8;
-    fill_ready   = $urandom_range(9) < 8;
-    ar_ready     = $urandom_range(9) < 7;
-    aw_ready     = $urandom_range(9) < 7;
-    w_ready      = $urandom_range(9) < 8;
-    cam_line     = pick_line();
+    if (directed_on) begin
+      inject_ready = forced_inject_ready;
+      fill_ready   = 1'b1;
+      ar_ready     = 1'b1;
+      aw_ready     = 1'b1;
+      w_ready      = 1'b1;
+    end else begin
+      inject_ready = $urandom_range(9) < 8;
+      fill_ready   = $urandom_range(9) < 8;
+      ar_ready     = $urandom_range(9) < 7;
+      aw_ready     = $urandom_range(9) < 7;
+      w_ready      = $urandom_range(9) < 8;
+    end
+    cam_line = (directed_on && forced_cam) ? forced_cam_line : pick_line();
+
+    // read slots for targets, low in short runs
+    if (directed_on) begin
+      target_hold_ok = forced_hold;
+    end else if (target_hold_ok ? $urandom_range(49) == 0 : $urandom_range(9) == 0) begin
+      target_hold_ok = !target_hold_ok;
+    end
+
+    // job deaths, at most one broadcast per cycle, and new jobs while traffic runs
+    done_now       = -1;
+    job_done_valid = 1'b0;
+    if (directed_on) begin
+      done_now    = forced_done;
+      forced_done = -1;
+    end else begin
+      for (int j = 0; j < Jobs; j++) begin
+        if (done_now < 0 && job_live[j] && job_death[j] <= cycle) done_now = j;
+      end
+      if (traffic_on && $urandom_range(3) == 0) begin
+        int start;
+        start = $urandom_range(Jobs - 1);
+        for (int k = 0; k < Jobs; k++) begin
+          int j;
+          j = (start + k) % Jobs;
+          if (!job_live[j] && j != done_now && job_reusable[j] <= cycle) begin
+            job_live[j]  = 1'b1;
+            job_death[j] = cycle + $urandom_range(1, JobLife);
+            break;
+          end
+        end
+      end
+    end
 
     // t3: one command per cycle, fill-done and free first
-    acted        = 1'b0;
+    acted = 1'b0;
     if (filldone_due.size() != 0 && filldone_due[0].time_due <= cycle) begin
       index = filldone_due[0].index;
       void'(filldone_due.pop_front());
@@ -424,10 +551,29 @@ module tb_mshr;
       release_entry(index);
       acted = 1'b1;
     end
-    if (!acted && traffic_on && $urandom_range(2) == 0) begin
+    if (!acted && forced_alloc.valid) begin
+      forced_alloc_index = directed_alloc_step(forced_alloc);
+      if (forced_alloc_index >= 0) begin
+        forced_alloc.valid = 1'b0;
+        if (forced_alloc.done_job >= 0) done_now = forced_alloc.done_job;
+      end
+    end else if (!acted && forced_append) begin
+      if (directed_append_step(forced_append_index, forced_append_kind)) forced_append = 1'b0;
+    end else if (!acted && traffic_on && $urandom_range(2) == 0) begin
       try_alloc();
     end else if (!acted && traffic_on) begin
       try_append();
+    end
+
+    // the broadcast also clears a wait named by the allocation of this cycle
+    if (done_now >= 0) begin
+      job_done_valid = 1'b1;
+      job_done_index = JobIdWidth'(done_now);
+      if (done_now < Jobs) begin
+        job_live[done_now]     = 1'b0;
+        job_reusable[done_now] = cycle + JobReuseDelay;
+      end
+      clear_waits(done_now);
     end
 
     // write responses
@@ -435,7 +581,10 @@ module tb_mshr;
       b_valid = 1'b1;
       b_id    = AxiIdWidth'(b_due[0].index);
       b_resp  = ($urandom_range(9) == 0) ? 2'b10 : 2'b00;
-      if (b_resp[1]) writeback_errors_expected++;
+      if (b_resp[1]) begin
+        writeback_errors_expected++;
+        error_lines.push_back(tracker_line[b_due[0].index]);
+      end
       tracker_live[b_due[0].index] = 1'b0;
       void'(b_due.pop_front());
     end
@@ -468,57 +617,58 @@ module tb_mshr;
     frees++;
   endtask
 
-  task automatic try_alloc();
-    logic [LineAddrWidth-1:0] address;
-    logic [LineAddrWidth-1:0] victim;
-    target_t target;
-    bit with_data;
+  // one allocation with the victim and waits of the request
+  function automatic int start_alloc(alloc_request_t request, target_t target, bit with_data);
     int index;
-    bit dirty;
-    if (!alloc_ok) return;
-    address = pick_line();
-    if (line_in_mshr(address)) return;
     index = int'(alloc_index);
     if (phase[index] != EntryFree) begin
       fail($sformatf("offered entry %0d is live", index));
-      return;
+      return -1;
     end
-    dirty  = wb_ok && tracker_ok && $urandom_range(2) == 0;
-    victim = pick_line();
-    if (dirty && (line_in_mshr(victim) || line_in_tracker(victim) || victim == address))
-      dirty = 1'b0;
-    target = random_target(1'b0, pool_ok, with_data);
     if (with_data) begin
       if (pool_used[pool_index]) fail($sformatf("offered pool entry %0d is in use", pool_index));
       target.pool = MaxPoolIdWidth'(pool_index);
       pool_used[pool_index] = 1'b1;
     end
 
-    alloc_valid        = 1'b1;
-    alloc.line         = address;
-    alloc.frame        = MaxFrameWidth'($urandom());
-    alloc.new_frame    = 1'($urandom());
-    alloc.fill_sectors = Sectors'($urandom_range(1, (1 << Sectors) - 1));
-    alloc.victim_dirty = dirty;
-    alloc.target       = target;
-    alloc.store_data   = with_data;
-    alloc.data         = random_sector();
+    alloc_valid           = 1'b1;
+    alloc.line            = request.line;
+    alloc.frame           = MaxFrameWidth'($urandom());
+    alloc.new_frame       = 1'($urandom());
+    alloc.fill_sectors    = Sectors'($urandom_range(1, (1 << Sectors) - 1));
+    alloc.victim_dirty    = request.dirty;
+    alloc.target          = target;
+    alloc.store_data      = with_data;
+    alloc.data            = random_sector();
+    alloc.wait_victim     = request.wait_victim;
+    alloc.wait_victim_job = JobIdWidth'(request.victim_job);
+    alloc.wait_own        = request.wait_own;
+    alloc.wait_own_job    = JobIdWidth'(request.own_job);
 
-    if (line_in_tracker(address)) reads_behind_writes++;
+    if (line_in_tracker(request.line)) reads_behind_writes++;
     phase[index]        = EntryWaiting;
-    line[index]         = address;
+    line[index]         = request.line;
     frame[index]        = alloc.frame;
     fill_sectors[index] = alloc.fill_sectors;
-    victim_dirty[index] = dirty;
+    victim_dirty[index] = request.dirty;
     readout_sent[index] = 1'b0;
     fill_error[index]   = 1'b0;
     beats_sent[index]   = 0;
     targets[index]      = {target};
     has_data[index]     = {with_data};
     store_data[index]   = {alloc.data};
+    victim_wait[index]  = request.wait_victim;
+    victim_job[index]   = request.victim_job;
+    own_wait[index]     = request.wait_own;
+    own_job[index]      = request.own_job;
+    had_wait[index]     = request.wait_victim || request.wait_own;
+    if (request.wait_victim) waits_set++;
+    if (request.wait_own) waits_set++;
+    if (request.wait_victim && request.victim_job == done_now) waits_cleared_at_alloc++;
+    if (request.wait_own && request.own_job == done_now) waits_cleared_at_alloc++;
     allocs++;
 
-    if (dirty) begin
+    if (request.dirty) begin
       int wb;
       int tracker;
       wb = int'(wb_index);
@@ -527,15 +677,15 @@ module tb_mshr;
       if (tracker_live[tracker]) fail($sformatf("offered tracker %0d is live", tracker));
       alloc.wb              = MaxWbIdWidth'(wb);
       alloc.tracker         = MaxTrackerIdWidth'(tracker);
-      alloc.victim_line     = victim;
+      alloc.victim_line     = request.victim;
       wb_used[wb]           = 1'b1;
       wb_tracker[wb]        = tracker;
-      wb_line[wb]           = victim;
+      wb_line[wb]           = request.victim;
       wb_dirty[wb]          = Sectors'($urandom_range(1, (1 << Sectors) - 1));
       wb_written[wb]        = '0;
       wb_owner[wb]          = index;
       tracker_live[tracker] = 1'b1;
-      tracker_line[tracker] = victim;
+      tracker_line[tracker] = request.victim;
       for (int s = 0; s < Sectors; s++) begin
         wb_data[wb][s] = random_sector();
         if (wb_dirty[wb][s]) begin
@@ -544,7 +694,47 @@ module tb_mshr;
         end
       end
     end
+    return index;
+  endfunction
+
+  task automatic try_alloc();
+    alloc_request_t request;
+    target_t target;
+    bit with_data;
+    if (!alloc_ok) return;
+    request      = read_request(0);
+    request.line = pick_line();
+    if (line_in_mshr(request.line)) return;
+    request.dirty  = wb_ok && tracker_ok && $urandom_range(2) == 0;
+    request.victim = pick_line();
+    if (request.dirty && (line_in_mshr(
+            request.victim
+        ) || line_in_tracker(
+            request.victim
+        ) || request.victim == request.line))
+      request.dirty = 1'b0;
+    if ($urandom_range(2) == 0) begin
+      request.victim_job  = pick_job(-1);
+      request.wait_victim = request.victim_job >= 0;
+    end
+    if ($urandom_range(2) == 0) begin
+      request.own_job  = pick_job(request.wait_victim ? request.victim_job : -1);
+      request.wait_own = request.own_job >= 0;
+    end
+    target = random_target(1'b0, pool_ok, with_data);
+    void'(start_alloc(request, target, with_data));
   endtask
+
+  function automatic int directed_alloc_step(alloc_request_t request);
+    target_t target;
+    bit with_data;
+    if (!alloc_ok || (request.kind != ReqRead && !pool_ok) || (request.dirty && !(wb_ok && tracker_ok)))
+      return -1;
+    target      = random_target(1'b0, 1'b1, with_data);
+    target.kind = request.kind;
+    with_data   = request.kind != ReqRead;
+    return start_alloc(request, target, with_data);
+  endfunction
 
   task automatic try_append();
     int index;
@@ -566,12 +756,16 @@ module tb_mshr;
       fail($sformatf("entry %0d closed early", index));
     if (status.closed || status.full) return;
     target = random_target(1'b0, pool_ok, with_data);
+    if (phase[index] == EntryClosed) appends_after_last_beat++;
+    add_target(index, target, with_data);
+  endtask
+
+  function automatic void add_target(int index, target_t target, bit with_data);
     if (with_data) begin
       if (pool_used[pool_index]) fail($sformatf("offered pool entry %0d is in use", pool_index));
       target.pool = MaxPoolIdWidth'(pool_index);
       pool_used[pool_index] = 1'b1;
     end
-    if (phase[index] == EntryClosed) appends_after_last_beat++;
     append_valid      = 1'b1;
     append.mshr       = MaxMshrIdWidth'(index);
     append.target     = target;
@@ -581,7 +775,24 @@ module tb_mshr;
     has_data[index].push_back(with_data);
     store_data[index].push_back(append.data);
     appends++;
-  endtask
+  endfunction
+
+  // only while the read of the entry has delivered no beat, so the entry is surely open
+  function automatic bit directed_append_step(int index, req_kind_e kind);
+    target_t target;
+    bit with_data;
+    if (!(phase[index] inside {EntryWaiting, EntryReading}) || beats_sent[index] != 0 ||
+        targets[index].size() == Cfg.Targets) begin
+      fail($sformatf("directed append to entry %0d that may be closed", index));
+      return 1'b1;
+    end
+    if (kind != ReqRead && !pool_ok) return 1'b0;
+    target      = random_target(1'b0, 1'b1, with_data);
+    target.kind = kind;
+    with_data   = kind != ReqRead;
+    add_target(index, target, with_data);
+    return 1'b1;
+  endfunction
 
   // sample phase: every valid and ready pair seen here completes at the coming edge
   task automatic sample ();
@@ -613,6 +824,18 @@ module tb_mshr;
       end
     end
 
+    // write tracker lookup, against the trackers live before this cycle's commands
+    begin
+      bit expected_hit;
+      expected_hit = 1'b0;
+      for (int t = 0; t < Cfg.Trackers; t++) begin
+        if (tracker_seen[t] && tracker_line[t] == cam_line) expected_hit = 1'b1;
+      end
+      if (tracker_cam_hit !== expected_hit) fail("tracker cam result");
+      if (expected_hit) tracker_hits++;
+      else tracker_misses++;
+    end
+
     if (ar_valid && ar_ready) begin
       index = int'(ar_id);
       if (phase[index] != EntryWaiting || ar_line != line[index]) begin
@@ -622,6 +845,9 @@ module tb_mshr;
         fail($sformatf("read of entry %0d before its readout", index));
       if (line_in_tracker(line[index]))
         fail($sformatf("read of entry %0d while its line is written", index));
+      if (victim_wait[index] || own_wait[index])
+        fail($sformatf("read of entry %0d before its jobs completed", index));
+      if (had_wait[index]) reads_after_waits++;
       phase[index] = EntryReading;
       read_due[index] = cycle + $urandom_range(4, 40);
       reads_open.push_back(index);
@@ -665,8 +891,20 @@ module tb_mshr;
       end
     end
 
+    if (!target_hold_ok) begin
+      for (int i = 0; i < Mshrs; i++) begin
+        if (phase[i] == EntryReplaying) begin
+          held_target_cycles++;
+          break;
+        end
+      end
+    end
+
     if (inject_valid && inject_ready) begin
       index = int'(inject_op.mshr);
+      if (inject_op.op_type == OpTarget && !target_hold_ok)
+        fail($sformatf("target of entry %0d injected without read slots", index));
+      if (inject_op.op_type == OpFillDone && !target_hold_ok) passes_while_held++;
       if (inject_op.op_type == OpFillDone) begin
         if (phase[index] != EntryClosed)
           fail($sformatf("fill-done for entry %0d before its last beat", index));
@@ -731,8 +969,14 @@ module tb_mshr;
 
     if (events.fill_error) fill_error_events++;
     if (events.writeback) writeback_events++;
-    if (events.writeback_error) writeback_error_events++;
+    if (events.writeback_error) begin
+      writeback_error_events++;
+      if (error_lines.size() == 0 || error_line != error_lines[0])
+        fail("error line of a failed write-back");
+      if (error_lines.size() != 0) void'(error_lines.pop_front());
+    end
     if (unblock) unblocks++;
+    tracker_seen = tracker_live;
   endtask
 
   task automatic reset_model();
@@ -743,8 +987,27 @@ module tb_mshr;
       store_data[i].delete();
     end
     for (int w = 0; w < Cfg.WbLines; w++) wb_used[w] = 1'b0;
-    for (int t = 0; t < Cfg.Trackers; t++) tracker_live[t] = 1'b0;
+    for (int t = 0; t < Cfg.Trackers; t++) begin
+      tracker_live[t] = 1'b0;
+      tracker_seen[t] = 1'b0;
+    end
     for (int p = 0; p < Cfg.PoolEntries; p++) pool_used[p] = 1'b0;
+    for (int i = 0; i < Mshrs; i++) begin
+      victim_wait[i] = 1'b0;
+      own_wait[i]    = 1'b0;
+      had_wait[i]    = 1'b0;
+    end
+    for (int j = 0; j < Jobs; j++) begin
+      job_live[j]     = 1'b0;
+      job_reusable[j] = 0;
+    end
+    done_now            = -1;
+    forced_alloc.valid  = 1'b0;
+    forced_append       = 1'b0;
+    forced_done         = -1;
+    forced_cam          = 1'b0;
+    forced_hold         = 1'b1;
+    forced_inject_ready = 1'b1;
     fill_expect.delete();
     drain_order.delete();
     w_order.delete();
@@ -755,6 +1018,7 @@ module tb_mshr;
     readout_queue.delete();
     readout_sector.delete();
     readout_pending.delete();
+    error_lines.delete();
     w_beat = 0;
     r_valid = 1'b0;
     wb_write_valid = 1'b0;
@@ -796,6 +1060,9 @@ module tb_mshr;
     b_id               = '0;
     b_resp             = '0;
     wb_write           = '0;
+    job_done_valid     = 1'b0;
+    job_done_index     = '0;
+    target_hold_ok     = 1'b1;
   endtask
 
   task automatic step();
@@ -816,10 +1083,255 @@ module tb_mshr;
 
   task automatic check_quiet(string when);
     if (inject_valid || fill_valid || ar_valid || aw_valid || w_valid || r_ready || wb_write_ready ||
-        alloc_ok || pool_ok ||
-        wb_ok || tracker_ok || unblock || events != '0) begin
+        alloc_ok || pool_ok || wb_ok || tracker_ok || tracker_cam_hit || unblock || events != '0) begin
       fail($sformatf("outputs active %s", when));
     end
+  endtask
+
+  task automatic apply_reset();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    idle_inputs();
+    reset_model();
+    #1;
+    check_quiet("in reset");
+    repeat (2) @(posedge clk);
+    #1;
+    check_quiet("in reset");
+  endtask
+
+  // directed checks start from reset with every ready high and no random command
+  function automatic logic [LineAddrWidth-1:0] directed_line(int number);
+    return LineAddrWidth'(41'h2_0000_0000 + 41'(number) * 41'h0000_0457);
+  endfunction
+
+  function automatic alloc_request_t read_request(int number);
+    alloc_request_t request;
+    request.valid       = 1'b0;
+    request.line        = directed_line(number);
+    request.dirty       = 1'b0;
+    request.victim      = '0;
+    request.kind        = ReqRead;
+    request.wait_victim = 1'b0;
+    request.victim_job  = -1;
+    request.wait_own    = 1'b0;
+    request.own_job     = -1;
+    request.done_job    = -1;
+    return request;
+  endfunction
+
+  task automatic directed_alloc(alloc_request_t request, output int index);
+    request.valid = 1'b1;
+    forced_alloc  = request;
+    for (int c = 0; c < EventBound && forced_alloc.valid; c++) step();
+    if (forced_alloc.valid) $fatal(1, "cycle %0d: directed allocation never taken", cycle);
+    index = forced_alloc_index;
+  endtask
+
+  task automatic directed_append(int index, req_kind_e kind);
+    forced_append       = 1'b1;
+    forced_append_index = index;
+    forced_append_kind  = kind;
+    for (int c = 0; c < EventBound && forced_append; c++) step();
+    if (forced_append) $fatal(1, "cycle %0d: directed append never taken", cycle);
+  endtask
+
+  task automatic directed_done(int job);
+    forced_done = job;
+    step();
+  endtask
+
+  task automatic expect_no_read(int index, int cycles, string what);
+    repeat (cycles) step();
+    if (phase[index] != EntryWaiting) fail($sformatf("%s: entry %0d read too early", what, index));
+    else directed_checks++;
+  endtask
+
+  task automatic expect_read(int index, string what);
+    for (int c = 0; c < ReadBound && phase[index] == EntryWaiting; c++) step();
+    if (phase[index] == EntryWaiting) fail($sformatf("%s: entry %0d not read", what, index));
+    else directed_checks++;
+  endtask
+
+  function automatic bit traffic_left();
+    return live_entries() != 0 || drain_order.size() != 0 || w_order.size() != 0 || b_due.size() != 0;
+  endfunction
+
+  task automatic settle(string what);
+    int c;
+    for (c = 0; c < EventBound && traffic_left(); c++) step();
+    if (c == EventBound) $fatal(1, "cycle %0d: %s did not complete", cycle, what);
+  endtask
+
+  task automatic directed_job_waits();
+    alloc_request_t request;
+    int first;
+    int second;
+    directed_on         = 1'b1;
+
+    // both waits, an unrelated done first
+    request             = read_request(1);
+    request.wait_victim = 1'b1;
+    request.victim_job  = 3;
+    request.wait_own    = 1'b1;
+    request.own_job     = 7;
+    directed_alloc(request, first);
+    expect_no_read(first, WaitCycles, "two waits");
+    directed_done(5);
+    expect_no_read(first, WaitCycles, "unrelated done");
+    directed_done(3);
+    expect_no_read(first, WaitCycles, "own job still live");
+    directed_done(7);
+    expect_read(first, "both jobs done");
+
+    // done in the allocation cycle
+    request             = read_request(2);
+    request.wait_victim = 1'b1;
+    request.victim_job  = 9;
+    request.done_job    = 9;
+    directed_alloc(request, first);
+    expect_read(first, "done in the allocation cycle");
+
+    // done in the allocation cycle for one of two waits
+    request             = read_request(3);
+    request.wait_victim = 1'b1;
+    request.victim_job  = 10;
+    request.wait_own    = 1'b1;
+    request.own_job     = 11;
+    request.done_job    = 11;
+    directed_alloc(request, first);
+    expect_no_read(first, WaitCycles, "victim job still live");
+    directed_done(10);
+    expect_read(first, "victim job done");
+
+    // two entries, each released by its own job only
+    request          = read_request(4);
+    request.wait_own = 1'b1;
+    request.own_job  = 12;
+    directed_alloc(request, first);
+    request          = read_request(5);
+    request.wait_own = 1'b1;
+    request.own_job  = 13;
+    directed_alloc(request, second);
+    directed_done(13);
+    expect_read(second, "second entry's job done");
+    expect_no_read(first, WaitCycles, "first entry's job still live");
+    directed_done(12);
+    expect_read(first, "first entry's job done");
+
+    // dirty victim read out while the victim's job is live
+    request             = read_request(6);
+    request.dirty       = 1'b1;
+    request.victim      = directed_line(7);
+    request.wait_victim = 1'b1;
+    request.victim_job  = 14;
+    directed_alloc(request, first);
+    expect_no_read(first, 2 * WaitCycles, "readout done, victim job live");
+    if (!readout_sent[first]) fail("victim readout did not complete while the job was live");
+    else directed_checks++;
+    directed_done(14);
+    expect_read(first, "victim job done after the readout");
+
+    settle("job wait entries");
+    directed_on = 1'b0;
+  endtask
+
+  task automatic directed_tracker_lookup();
+    alloc_request_t request;
+    int first;
+    int c;
+    directed_on     = 1'b1;
+    request         = read_request(20);
+    request.dirty   = 1'b1;
+    request.victim  = directed_line(21);
+    forced_cam      = 1'b1;
+    forced_cam_line = request.victim;
+
+    // not seen in the cycle of the allocation, seen from the next one
+    directed_alloc(request, first);
+    if (tracker_cam_hit !== 1'b0) fail("tracker lookup hit in the allocation cycle");
+    else directed_checks++;
+    step();
+    if (tracker_cam_hit !== 1'b1) fail("tracker lookup missed a live write");
+    else directed_checks++;
+    forced_cam_line = directed_line(22);
+    step();
+    if (tracker_cam_hit !== 1'b0) fail("tracker lookup hit another line");
+    else directed_checks++;
+
+    // seen until the write response, gone after it
+    forced_cam_line = request.victim;
+    for (c = 0; c < EventBound && line_in_tracker(request.victim); c++) begin
+      step();
+      if (line_in_tracker(request.victim) && tracker_cam_hit !== 1'b1)
+        fail("tracker lookup lost a write");
+    end
+    if (c == EventBound) $fatal(1, "cycle %0d: write-back never answered", cycle);
+    step();
+    if (tracker_cam_hit !== 1'b0) fail("tracker lookup hit after the write response");
+    else directed_checks++;
+
+    forced_cam = 1'b0;
+    settle("tracker lookup entry");
+    directed_on = 1'b0;
+  endtask
+
+  task automatic directed_target_hold();
+    alloc_request_t request;
+    int first;
+    int second;
+    int c;
+    directed_on  = 1'b1;
+    forced_hold  = 1'b0;
+
+    // a store miss with two more targets, its fill-done goes out while targets are held
+    request      = read_request(30);
+    request.kind = ReqWrite;
+    directed_alloc(request, first);
+    directed_append(first, ReqRead);
+    directed_append(first, ReqAtomic);
+    for (c = 0; c < EventBound && phase[first] != EntryReplaying; c++) step();
+    if (phase[first] != EntryReplaying) fail("fill-done pass held with the targets");
+    else directed_checks++;
+    repeat (WaitCycles) step();
+    if (next_target[first] != 0) fail("target injected while the read slots were short");
+    else directed_checks++;
+
+    // a later fill-done pass goes past the held targets
+    request = read_request(31);
+    directed_alloc(request, second);
+    for (c = 0; c < EventBound && phase[second] != EntryEnding && phase[second] != EntryFree; c++)
+      step();
+    if (phase[second] != EntryEnding && phase[second] != EntryFree)
+      fail("fill-done pass waited behind held targets");
+    else directed_checks++;
+    if (phase[first] != EntryReplaying || next_target[first] != 0)
+      fail("target injected while the read slots were short");
+    else directed_checks++;
+
+    // with t1 stalled, the offered target follows the flag
+    forced_inject_ready = 1'b0;
+    forced_hold = 1'b1;
+    step();
+    step();
+    if (!(inject_valid && inject_op.op_type == OpTarget && int'(inject_op.mshr) == first))
+      fail("held target not offered once the read slots returned");
+    else directed_checks++;
+    forced_hold = 1'b0;
+    step();
+    if (inject_valid) fail("target still offered after the read slots ran short");
+    else directed_checks++;
+
+    // and every target completes once slots are back
+    forced_hold = 1'b1;
+    forced_inject_ready = 1'b1;
+    for (c = 0; c < EventBound && phase[first] != EntryFree; c++) step();
+    if (phase[first] != EntryFree) fail("held targets did not resume");
+    else directed_checks++;
+
+    settle("target hold entries");
+    directed_on = 1'b0;
   endtask
 
   initial begin
@@ -853,16 +1365,7 @@ module tb_mshr;
           fail("free lists not refilled after drain");
       end else begin
         // reset in mid-traffic, then traffic again from the first cycle
-        @(posedge clk);
-        #1;
-        rst_n = 1'b0;
-        idle_inputs();
-        reset_model();
-        #1;
-        check_quiet("in reset");
-        repeat (2) @(posedge clk);
-        #1;
-        check_quiet("in reset");
+        apply_reset();
       end
     end
 
@@ -874,13 +1377,32 @@ module tb_mshr;
     end
     if (unblocks == 0) fail("no unblock pulse");
     if (reads_behind_writes == 0 || appends_after_last_beat == 0) fail("corner cases not reached");
+    if (waits_set == 0 || waits_cleared_at_alloc == 0 || reads_after_waits == 0 || tracker_hits == 0 ||
+        tracker_misses == 0 || held_target_cycles == 0 || passes_while_held == 0) begin
+      fail("job, tracker or read-slot cases not reached");
+    end
+    $display(
+        "tb_mshr: waits %0d cleared at allocation %0d reads after waits %0d tracker hits %0d misses %0d",
+        waits_set, waits_cleared_at_alloc, reads_after_waits, tracker_hits, tracker_misses);
+    $display("tb_mshr: cycles with targets held %0d fill-done passes while held %0d",
+             held_target_cycles, passes_while_held);
+
+    apply_reset();
+    rst_n = 1'b1;
+    directed_job_waits();
+    directed_tracker_lookup();
+    directed_target_hold();
+    if (directed_checks != DirectedChecks) begin
+      fail($sformatf("%0d of %0d directed checks ran", directed_checks, DirectedChecks));
+    end
 
     $display(
         "tb_mshr: allocs %0d appends %0d fills %0d fill-done %0d targets %0d write-backs %0d w beats %0d frees %0d",
         allocs, appends, fills_checked, filldones_checked, targets_checked, writebacks_checked,
         w_beats_checked, frees);
-    $display("tb_mshr: reads behind writes %0d appends after the last beat %0d errors %0d",
-             reads_behind_writes, appends_after_last_beat, errors);
+    $display(
+        "tb_mshr: reads behind writes %0d appends after the last beat %0d directed checks %0d errors %0d",
+        reads_behind_writes, appends_after_last_beat, directed_checks, errors);
     if (errors != 0) $fatal(1, "tb_mshr failed");
     $display("tb_mshr passed");
     $finish;

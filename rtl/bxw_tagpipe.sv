@@ -8,6 +8,8 @@ module bxw_tagpipe
     localparam int unsigned PoolIdWidth = $clog2(Cfg.PoolEntries),
     localparam int unsigned WbIdWidth = $clog2(Cfg.WbLines),
     localparam int unsigned TrackerIdWidth = $clog2(Cfg.Trackers),
+    localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs),
+    localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps),
     localparam int unsigned CreditCountWidth = 6
 ) (
     input logic clk_i,
@@ -16,13 +18,16 @@ module bxw_tagpipe
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // operations from ingress and mshr
+    // operations from mshr, binv and ingress
     input  logic issue_valid_i,
     output logic issue_ready_o,
     input  op_t  issue_op_i,
     input  logic inject_valid_i,
     output logic inject_ready_o,
     input  op_t  inject_op_i,
+    input  logic jobdone_valid_i,
+    output logic jobdone_ready_o,
+    input  op_t  jobdone_op_i,
 
     // ingress return paths
     output logic                        replay_valid_o,
@@ -36,10 +41,11 @@ module bxw_tagpipe
     input  logic                        replay_waiting_i,
     output logic                        init_done_o,
 
-    // mshr lookup
+    // mshr and write tracker lookup
     output logic         [LineAddrWidth-1:0] cam_line_o,
     input  logic                             cam_hit_i,
     input  logic         [  MshrIdWidth-1:0] cam_index_i,
+    input  logic                             tracker_cam_hit_i,
     output logic         [  MshrIdWidth-1:0] status_index_o,
     input  mshr_status_t                     status_i,
 
@@ -63,6 +69,44 @@ module bxw_tagpipe
     output logic                           free_valid_o,
     output logic         [MshrIdWidth-1:0] free_index_o,
 
+    // job lookup
+    output logic        [LineAddrWidth-1:0] job_cam_line_o,
+    input  logic                            job_cam_hit_i,
+    input  logic        [JobIndexWidth-1:0] job_cam_index_i,
+    output logic        [LineAddrWidth-1:0] victim_cam_line_o,
+    input  logic                            victim_cam_hit_i,
+    input  logic        [JobIndexWidth-1:0] victim_cam_index_i,
+    output logic        [JobIndexWidth-1:0] job_status_index_o,
+    input  job_status_t                     job_status_i,
+    output logic        [JobIndexWidth-1:0] victim_status_index_o,
+    input  job_status_t                     victim_status_i,
+
+    // job offers and commands
+    input  logic                          job_ok_i,
+    input  logic     [ JobIndexWidth-1:0] job_index_i,
+    input  logic                          evict_job_ok_i,
+    input  logic     [HeldIndexWidth-1:0] held_index_i,
+    input  logic                          read_hold_ok_i,
+    output logic                          job_valid_o,
+    output job_cmd_t                      job_cmd_o,
+
+    // region monitor
+    output logic                           share_lookup_valid_o,
+    output logic       [LineAddrWidth-1:0] share_lookup_line_o,
+    output logic                           share_t2_move_o,
+    output logic                           share_advance_o,
+    input  line_mode_e                     share_mode_i,
+    output logic                           share_update_valid_o,
+    output logic       [    SmIdWidth-1:0] share_update_sm_o,
+
+    // victim write filters
+    output logic                     mark_valid_o,
+    output logic [LineAddrWidth-1:0] mark_line_o,
+    output logic [LineAddrWidth-1:0] check_line_o,
+    output logic [   EpochWidth-1:0] check_epoch_o,
+    input  logic                     check_drop_i,
+    input  logic [   EpochWidth-1:0] epoch_i,
+
     // data bank commands
     output logic      cmd_valid_o,
     output data_cmd_t cmd_o,
@@ -76,9 +120,6 @@ module bxw_tagpipe
   localparam int unsigned WayWidth = way_width(Cfg);
   localparam int unsigned TagWidth = line_tag_width(Cfg);
   localparam int unsigned RrpvWidth = 2;
-  localparam logic [RrpvWidth-1:0] RrpvHit = 2'd0;
-  localparam logic [RrpvWidth-1:0] RrpvInsert = 2'd2;
-  localparam logic [RrpvWidth-1:0] RrpvDistant = 2'd3;
 
   typedef struct packed {
     logic [TagWidth-1:0]  tag;
@@ -96,17 +137,6 @@ module bxw_tagpipe
 
   localparam int unsigned WordWidth = $bits(set_word_t);
 
-  typedef enum logic [2:0] {
-    OutcomeIdle,
-    OutcomeReplay,
-    OutcomeAppend,
-    OutcomeAccess,
-    OutcomeAllocate,
-    OutcomeRespond,
-    OutcomeFillDone,
-    OutcomeJobDone
-  } outcome_e;
-
   function automatic logic seq_older(logic [SeqWidth-1:0] first, logic [SeqWidth-1:0] second);
     logic [SeqWidth-1:0] distance;
     distance = first - second;
@@ -116,15 +146,6 @@ module bxw_tagpipe
   function automatic logic [MaxFrameWidth-1:0] frame_of(logic [SetWidth-1:0] set,
                                                         logic [WayWidth-1:0] way);
     return MaxFrameWidth'({set, way});
-  endfunction
-
-  function automatic rsp_kind_e rsp_kind_of(req_kind_e kind);
-    unique case (kind)
-      ReqRead:   return RspReadData;
-      ReqWrite:  return RspWriteAck;
-      ReqAtomic: return RspAtomic;
-      default:   return RspVictimAck;
-    endcase
   endfunction
 
   logic                                           advance;
@@ -156,6 +177,10 @@ module bxw_tagpipe
   logic                                           t2_line_hit;
   logic      [       WayWidth-1:0]                t2_hit_way;
   logic                                           t2_request;
+  logic                                           t2_write;
+  logic                                           t2_atomic;
+  logic                                           t2_misaligned;
+  logic                                           t2_atomic_bad;
   logic                                           t2_bad;
   logic                                           t2_victim_fill;
   logic                                           t2_access;
@@ -163,6 +188,7 @@ module bxw_tagpipe
   logic      [       Cfg.Ways-1:0]                t2_valid_ways;
   logic      [       Cfg.Ways-1:0]                t2_busy_ways;
   logic      [       Cfg.Ways-1:0]                t2_shared_ways;
+  logic      [       Cfg.Ways-1:0]                t2_dirty_ways;
   logic      [       Cfg.Ways-1:0][RrpvWidth-1:0] t2_rrpv;
   logic                                           t2_victim_found;
   logic      [       WayWidth-1:0]                t2_victim_way;
@@ -171,6 +197,7 @@ module bxw_tagpipe
   logic      [Cfg.ReplayDepth-1:0]                t2_replay_matches;
   logic                                           t2_same_set_ahead;
   logic                                           t2_same_line_ahead;
+  logic                                           t2_ahead_line_is_victim;
   logic                                           t2_younger_than_ahead;
   logic                                           t2_behind_is_older;
   logic                                           t2_older_behind;
@@ -190,9 +217,15 @@ module bxw_tagpipe
   logic      [  LineAddrWidth-1:0]                t3_victim_line_q;
   logic                                           t3_cam_hit_q;
   logic      [    MshrIdWidth-1:0]                t3_cam_index_q;
+  logic                                           t3_tracker_hit_q;
+  logic                                           t3_job_cam_hit_q;
+  logic      [  JobIndexWidth-1:0]                t3_job_cam_index_q;
+  logic                                           t3_victim_cam_hit_q;
+  logic      [  JobIndexWidth-1:0]                t3_victim_cam_index_q;
   logic                                           t3_replay_match_q;
   logic                                           t3_same_set_ahead_q;
   logic                                           t3_same_line_ahead_q;
+  logic                                           t3_ahead_line_is_victim_q;
   logic                                           t3_younger_than_ahead_q;
   logic                                           t3_older_behind_q;
 
@@ -200,7 +233,6 @@ module bxw_tagpipe
   logic                                           t3_ingress;
   logic      [       SetWidth-1:0]                t3_set;
   logic      [ SectorIdxWidth-1:0]                t3_sector;
-  logic      [       TagWidth-1:0]                t3_tag;
   logic                                           t3_store;
   set_word_t                                      t3_word;
   // verilator lint_off UNUSEDSIGNAL
@@ -209,28 +241,36 @@ module bxw_tagpipe
   way_t                                           hit_state;
   way_t                                           victim_state;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                           sector_hit;
   logic                                           cam_from_ahead;
   logic                                           mshr_hit;
   logic                                           mshr_live;
+  logic                                           own_job_from_ahead;
+  logic                                           own_job_hit;
+  logic                                           own_job_live;
+  logic                                           victim_job_from_ahead;
+  logic                                           victim_job_live;
   logic                                           older_replay;
   logic                                           append_ok;
   logic                                           victim_dirty;
   logic                                           victim_ready;
   logic                                           alloc_ready;
-  logic                                           releasable;
   logic                                           last_pass;
-  outcome_e                                       outcome;
+  logic                                           replay;
+  logic                                           word_write;
   set_word_t                                      new_word;
-  logic                                           word_update;
+  logic                                           wait_victim;
+  logic      [  JobIndexWidth-1:0]                wait_victim_job;
+  logic                                           wait_own;
+  logic      [  JobIndexWidth-1:0]                wait_own_job;
   target_t                                        target;
-  rsp_t                                           response;
 
   logic                                           t4_we_q;
   logic      [       SetWidth-1:0]                t4_set_q;
   set_word_t                                      t4_word_q;
   logic                                           t4_alloc_q;
   logic      [    MshrIdWidth-1:0]                t4_alloc_index_q;
+  logic                                           t4_store_job_q;
+  logic      [  JobIndexWidth-1:0]                t4_job_index_q;
   logic                                           t4_replayed_q;
 
   logic                                           written_valid_q;
@@ -243,11 +283,28 @@ module bxw_tagpipe
   assign t2_move = advance && !hold;
   assign t1_open = init_done_q && t2_move;
 
+  // source select, mshr first, then job-done ops, then the ingress
   assign inject_ready_o = t1_open;
-  assign issue_ready_o = t1_open && !inject_valid_i;
-  assign accept = t1_open && (inject_valid_i || issue_valid_i);
-  assign accept_op = inject_valid_i ? inject_op_i : issue_op_i;
+  assign jobdone_ready_o = t1_open && !inject_valid_i;
+  assign issue_ready_o = t1_open && !inject_valid_i && !jobdone_valid_i;
+  assign accept = t1_open && (inject_valid_i || jobdone_valid_i || issue_valid_i);
   assign init_done_o = init_done_q;
+
+  always_comb begin
+    if (inject_valid_i) begin
+      accept_op = inject_op_i;
+    end else if (jobdone_valid_i) begin
+      accept_op = jobdone_op_i;
+    end else begin
+      accept_op = issue_op_i;
+    end
+  end
+
+  // region monitor follows the stages
+  assign share_lookup_valid_o = accept;
+  assign share_lookup_line_o = accept_op.line;
+  assign share_t2_move_o = t2_move;
+  assign share_advance_o = advance;
 
   // tag ram walk after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -337,13 +394,22 @@ module bxw_tagpipe
 
   // T2 classification
   assign t2_request = t2_op_q.op_type == OpRequest;
+  assign t2_write = t2_op_q.req.kind == ReqWrite;
+  assign t2_atomic = t2_op_q.req.kind == ReqAtomic;
+  assign t2_misaligned = t2_op_q.req.amo_size == AmoSize64 ? t2_op_q.req.addr[2:0] != '0 :
+                                                              t2_op_q.req.addr[1:0] != '0;
+  assign t2_atomic_bad = t2_op_q.req.amo_op > AmoFadd || t2_misaligned ||
+      (t2_op_q.req.amo_op == AmoFadd &&
+       (t2_op_q.req.amo_size == AmoSize64 || t2_op_q.req.scope == ScopeSystem));
+
+  // system-scope stores and atomics are refused until the write-through and memory atomic
+  // paths exist
   assign t2_bad = t2_request && (t2_op_q.req.scope == ScopeRsvd ||
-                                 t2_op_q.req.kind == ReqAtomic ||
-                                 (t2_op_q.req.kind == ReqWrite &&
-                                  t2_op_q.req.scope == ScopeSystem));
+                                 (t2_atomic && t2_atomic_bad) ||
+                                 ((t2_write || t2_atomic) && t2_op_q.req.scope == ScopeSystem));
   assign t2_victim_fill = t2_request && !t2_bad && t2_op_q.req.kind == ReqVictimFill;
   assign t2_access = t2_request && !t2_bad && !t2_victim_fill;
-  assign t2_may_retag = (t2_access && !t2_line_hit) ||
+  assign t2_may_retag = ((t2_access || t2_victim_fill) && !t2_line_hit) ||
                         (t2_op_q.op_type == OpFillDone && t2_op_q.error);
 
   // T2 victim candidates
@@ -352,6 +418,7 @@ module bxw_tagpipe
       t2_valid_ways[w]  = t2_word[w].valid;
       t2_busy_ways[w]   = t2_word[w].busy;
       t2_shared_ways[w] = |t2_word[w].sharers || t2_word[w].inv_pending;
+      t2_dirty_ways[w]  = |t2_word[w].sector_dirty;
       t2_rrpv[w]        = t2_word[w].rrpv;
     end
   end
@@ -362,8 +429,10 @@ module bxw_tagpipe
       .valid_i     (t2_valid_ways),
       .busy_i      (t2_busy_ways),
       .shared_i    (t2_shared_ways),
+      .dirty_i     (t2_dirty_ways),
       .rrpv_i      (t2_rrpv),
       .low_budget_i(low_budget_i),
+      .fill_i      (t2_victim_fill),
       .found_o     (t2_victim_found),
       .way_o       (t2_victim_way),
       .age_o       (t2_age)
@@ -386,13 +455,19 @@ module bxw_tagpipe
   assign t2_same_line_ahead = t3_valid_q && t3_op_q.line == t2_op_q.line;
   assign t2_younger_than_ahead = seq_older(t3_op_q.seq, t2_op_q.seq);
 
+  // the op ahead may make a job for the line of the prepared victim
+  assign t2_ahead_line_is_victim = t3_valid_q && t3_op_q.line == t2_victim_line;
+
   // a replayed op can leave the queue just ahead of an older op of its line
   // that was sent back after it, and that op is then in T0
   assign t2_behind_is_older = seq_older(issue_op_i.seq, t2_op_q.seq);
   assign t2_older_behind = issue_valid_i && issue_op_i.src != SrcMshr &&
       issue_op_i.line == t2_op_q.line && t2_behind_is_older;
 
+  // T2 lookups
   assign cam_line_o = t2_op_q.line;
+  assign job_cam_line_o = t2_op_q.line;
+  assign victim_cam_line_o = t2_victim_line;
 
   // stage T3 register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,11 +476,13 @@ module bxw_tagpipe
       t3_may_retag_q <= 1'b0;
       t3_same_set_ahead_q <= 1'b0;
       t3_same_line_ahead_q <= 1'b0;
+      t3_ahead_line_is_victim_q <= 1'b0;
     end else if (advance) begin
       t3_valid_q <= t2_valid_q && !hold;
       t3_may_retag_q <= t2_valid_q && !hold && t2_may_retag;
       t3_same_set_ahead_q <= t2_same_set_ahead;
       t3_same_line_ahead_q <= t2_same_line_ahead;
+      t3_ahead_line_is_victim_q <= t2_ahead_line_is_victim;
     end
   end
 
@@ -424,6 +501,11 @@ module bxw_tagpipe
       t3_victim_line_q <= t2_victim_line;
       t3_cam_hit_q <= cam_hit_i;
       t3_cam_index_q <= cam_index_i;
+      t3_tracker_hit_q <= tracker_cam_hit_i;
+      t3_job_cam_hit_q <= job_cam_hit_i;
+      t3_job_cam_index_q <= job_cam_index_i;
+      t3_victim_cam_hit_q <= victim_cam_hit_i;
+      t3_victim_cam_index_q <= victim_cam_index_i;
       t3_replay_match_q <= |t2_replay_matches;
       t3_younger_than_ahead_q <= t2_younger_than_ahead;
       t3_older_behind_q <= t2_older_behind;
@@ -432,22 +514,32 @@ module bxw_tagpipe
 
   // T3 word, taken from T4 when it holds the same set
   assign t3_fire = t3_valid_q && advance;
-  assign t3_ingress = t3_op_q.src != SrcMshr;
+  assign t3_ingress = t3_op_q.op_type == OpRequest;
   assign t3_set = t3_op_q.set[SetWidth-1:0];
   assign t3_sector = t3_op_q.req.addr[LineOffsetWidth-1:ByteIdxWidth];
-  assign t3_tag = TagWidth'(line_tag(Cfg, t3_op_q.line));
   assign t3_req = t3_op_q.req;
-  assign t3_store = t3_req.kind == ReqWrite;
+  assign t3_store = t3_req.kind == ReqWrite || t3_req.kind == ReqAtomic;
   assign t3_word = (t3_same_set_ahead_q && t4_we_q) ? t4_word_q : t3_word_q;
   assign hit_state = t3_word[t3_hit_way_q];
   assign victim_state = t3_word[t3_victim_way_q];
-  assign sector_hit = t3_line_hit_q && hit_state.sector_valid[t3_sector];
 
   // mshr cam corrected for the allocation in T4, then confirmed live
   assign cam_from_ahead = t3_same_line_ahead_q && t4_alloc_q;
   assign mshr_hit = t3_cam_hit_q || cam_from_ahead;
   assign status_index_o = cam_from_ahead ? t4_alloc_index_q : t3_cam_index_q;
   assign mshr_live = mshr_hit && status_i.valid && status_i.line == t3_op_q.line;
+
+  // only a store job made in T4 needs a correction, because an eviction in T4 retagged its
+  // set and held every op of that set in T2
+  assign own_job_from_ahead = t4_store_job_q && t3_same_line_ahead_q;
+  assign own_job_hit = t3_job_cam_hit_q || own_job_from_ahead;
+  assign job_status_index_o = own_job_from_ahead ? t4_job_index_q : t3_job_cam_index_q;
+  assign own_job_live = own_job_hit && job_status_i.live && job_status_i.line == t3_op_q.line;
+
+  assign victim_job_from_ahead = t4_store_job_q && t3_ahead_line_is_victim_q;
+  assign victim_status_index_o = victim_job_from_ahead ? t4_job_index_q : t3_victim_cam_index_q;
+  assign victim_job_live = (t3_victim_cam_hit_q || victim_job_from_ahead) &&
+      victim_status_i.live && victim_status_i.line == t3_victim_line_q;
 
   // the op in T4 was written to the replay queue after the T2 compare
   assign older_replay = t3_replay_match_q || t3_older_behind_q ||
@@ -464,98 +556,74 @@ module bxw_tagpipe
                        !(t3_op_q.src == SrcNew && replay_waiting_i) &&
                        (t3_line_hit_q ? !hit_state.busy : victim_ready);
 
-  // outcome
-  always_comb begin
-    outcome = OutcomeIdle;
-    if (t3_valid_q) begin
-      unique case (t3_op_q.op_type)
-        OpFillDone: outcome = OutcomeFillDone;
-        OpTarget:   outcome = OutcomeAccess;
-        OpJobDone:  outcome = OutcomeJobDone;
-        default: begin
-          if (!t3_access_q) begin
-            outcome = OutcomeRespond;
-          end else if (older_replay) begin
-            outcome = OutcomeReplay;
-          end else if (mshr_live) begin
-            outcome = append_ok ? OutcomeAppend : OutcomeReplay;
-          end else if (sector_hit) begin
-            outcome = OutcomeAccess;
-          end else if (alloc_ready) begin
-            outcome = OutcomeAllocate;
-          end else begin
-            outcome = OutcomeReplay;
-          end
-        end
-      endcase
-    end
-  end
+  assign last_pass = t3_op_q.last && (t3_op_q.op_type == OpFillDone || t3_op_q.op_type == OpTarget);
 
-  // new set word
-  assign last_pass = t3_op_q.src == SrcMshr && t3_op_q.last &&
-                     (t3_op_q.op_type == OpFillDone || t3_op_q.op_type == OpTarget);
-  assign releasable = hit_state.sector_valid == '0 && hit_state.sharers == '0 &&
-                      !hit_state.inv_pending;
+  // outcome, new set word and commands
+  bxw_tagpipe_decide #(
+      .Cfg  (Cfg),
+      .req_t(req_t),
+      .rsp_t(rsp_t),
+      .way_t(way_t)
+  ) u_decide (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .valid_i             (t3_valid_q),
+      .fire_i              (t3_fire),
+      .op_i                (t3_op_q),
+      .word_i              (t3_word),
+      .line_hit_i          (t3_line_hit_q),
+      .hit_way_i           (t3_hit_way_q),
+      .bad_i               (t3_bad_q),
+      .victim_fill_i       (t3_victim_fill_q),
+      .access_i            (t3_access_q),
+      .last_pass_i         (last_pass),
+      .victim_found_i      (t3_victim_found_q),
+      .victim_way_i        (t3_victim_way_q),
+      .age_i               (t3_age_q),
+      .victim_line_i       (t3_victim_line_q),
+      .older_replay_i      (older_replay),
+      .mshr_live_i         (mshr_live),
+      .tracker_hit_i       (t3_tracker_hit_q),
+      .own_job_hit_i       (own_job_hit),
+      .own_job_live_i      (own_job_live),
+      .own_job_index_i     (job_status_index_o),
+      .victim_job_live_i   (victim_job_live),
+      .victim_job_index_i  (victim_status_index_o),
+      .append_ok_i         (append_ok),
+      .alloc_ready_i       (alloc_ready),
+      .wb_index_i          (MaxWbIdWidth'(wb_index_i)),
+      .job_ok_i            (job_ok_i),
+      .job_index_i         (job_index_i),
+      .evict_job_ok_i      (evict_job_ok_i),
+      .held_index_i        (held_index_i),
+      .read_hold_ok_i      (read_hold_ok_i),
+      .share_mode_i        (share_mode_i),
+      .check_drop_i        (check_drop_i),
+      .epoch_i             (epoch_i),
+      .replay_o            (replay),
+      .append_o            (append_valid_o),
+      .allocate_o          (alloc_valid_o),
+      .filldone_o          (filldone_valid_o),
+      .write_o             (word_write),
+      .new_word_o          (new_word),
+      .wait_victim_o       (wait_victim),
+      .wait_victim_job_o   (wait_victim_job),
+      .wait_own_o          (wait_own),
+      .wait_own_job_o      (wait_own_job),
+      .job_valid_o         (job_valid_o),
+      .job_cmd_o           (job_cmd_o),
+      .cmd_valid_o         (cmd_valid_o),
+      .cmd_o               (cmd_o),
+      .credit_return_o     (credit_return_o),
+      .share_update_valid_o(share_update_valid_o),
+      .mark_valid_o        (mark_valid_o),
+      .events_o            (events_o)
+  );
 
-  always_comb begin
-    new_word = t3_word;
-    word_update = 1'b0;
-    unique case (outcome)
-      OutcomeAccess: begin
-        word_update = 1'b1;
-        new_word[t3_hit_way_q].rrpv = RrpvHit;
-        if (t3_store && |t3_req.mask) begin
-          new_word[t3_hit_way_q].sector_dirty[t3_sector] = 1'b1;
-        end
-        if (last_pass) begin
-          new_word[t3_hit_way_q].busy = 1'b0;
-        end
-      end
-      OutcomeAllocate: begin
-        word_update = 1'b1;
-        if (t3_line_hit_q) begin
-          new_word[t3_hit_way_q].busy = 1'b1;
-          new_word[t3_hit_way_q].rrpv = RrpvHit;
-        end else begin
-          for (int w = 0; w < Cfg.Ways; w++) begin
-            if ({1'b0, t3_word[w].rrpv} + {1'b0, t3_age_q} > {1'b0, RrpvDistant}) begin
-              new_word[w].rrpv = RrpvDistant;
-            end else begin
-              new_word[w].rrpv = t3_word[w].rrpv + t3_age_q;
-            end
-          end
-          new_word[t3_victim_way_q] = '{
-              tag: t3_tag,
-              valid: 1'b1,
-              busy: 1'b1,
-              inv_pending: 1'b0,
-              mode: ModeInclusive,
-              sector_valid: '0,
-              sector_dirty: '0,
-              sharers: '0,
-              rrpv: RrpvInsert
-          };
-        end
-      end
-      OutcomeFillDone: begin
-        word_update = 1'b1;
-        if (!t3_op_q.error) begin
-          new_word[t3_hit_way_q].sector_valid = hit_state.sector_valid | t3_op_q.fill_sectors;
-        end
-        if (last_pass) begin
-          new_word[t3_hit_way_q].busy = 1'b0;
-        end
-        if (t3_op_q.error && releasable) begin
-          new_word[t3_hit_way_q] = '0;
-        end
-      end
-      OutcomeJobDone: begin
-        word_update = t3_line_hit_q;
-        new_word[t3_hit_way_q].inv_pending = 1'b0;
-      end
-      default: ;
-    endcase
-  end
+  assign share_update_sm_o = t3_req.sm;
+  assign mark_line_o = t3_op_q.line;
+  assign check_line_o = t3_op_q.line;
+  assign check_epoch_o = t3_req.epoch;
 
   // stage T4 register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -564,12 +632,16 @@ module bxw_tagpipe
       t4_set_q <= '0;
       t4_alloc_q <= 1'b0;
       t4_alloc_index_q <= '0;
+      t4_store_job_q <= 1'b0;
+      t4_job_index_q <= '0;
       t4_replayed_q <= 1'b0;
     end else if (advance) begin
-      t4_we_q <= t3_fire && word_update;
+      t4_we_q <= word_write;
       t4_set_q <= t3_set;
       t4_alloc_q <= alloc_valid_o;
       t4_alloc_index_q <= alloc_index_i;
+      t4_store_job_q <= job_valid_o && job_cmd_o.create && job_cmd_o.store;
+      t4_job_index_q <= JobIndexWidth'(job_cmd_o.index);
       t4_replayed_q <= replay_valid_o;
     end
   end
@@ -614,8 +686,6 @@ module bxw_tagpipe
   end
 
   // mshr updates
-  assign alloc_valid_o = t3_fire && outcome == OutcomeAllocate;
-
   always_comb begin
     alloc_o = '0;
     alloc_o.line = t3_op_q.line;
@@ -629,9 +699,11 @@ module bxw_tagpipe
     alloc_o.target = target;
     alloc_o.store_data = t3_store;
     alloc_o.data = t3_req.data;
+    alloc_o.wait_victim = wait_victim;
+    alloc_o.wait_victim_job = JobIdWidth'(wait_victim_job);
+    alloc_o.wait_own = wait_own;
+    alloc_o.wait_own_job = JobIdWidth'(wait_own_job);
   end
-
-  assign append_valid_o = t3_fire && outcome == OutcomeAppend;
 
   always_comb begin
     append_o = '0;
@@ -641,20 +713,17 @@ module bxw_tagpipe
     append_o.data = t3_req.data;
   end
 
-  assign filldone_valid_o = t3_fire && outcome == OutcomeFillDone;
   assign filldone_index_o = t3_op_q.mshr[MshrIdWidth-1:0];
   assign free_valid_o = t3_fire && last_pass;
   assign free_index_o = t3_op_q.mshr[MshrIdWidth-1:0];
 
   // ingress return paths
-  assign replay_valid_o = t3_fire && outcome == OutcomeReplay;
+  assign replay_valid_o = replay;
 
   always_comb begin
     replay_op_o = t3_op_q;
     replay_op_o.src = SrcReplay;
   end
-
-  logic [CreditCountWidth-1:0] fill_credits;
 
   assign retire_o = t3_fire && t3_ingress;
 
@@ -667,89 +736,11 @@ module bxw_tagpipe
     if (!rst_ni) begin
       unblock_q <= 1'b0;
     end else begin
-      unblock_q <= t3_fire && t3_op_q.src == SrcReplay && outcome != OutcomeReplay;
+      unblock_q <= retire_o && t3_op_q.src == SrcReplay && !replay;
     end
   end
 
   assign unblock_o = unblock_q;
-
-  // a failed fill answers its store targets here, so their credits come back with it
-  always_comb begin
-    fill_credits = '0;
-    for (int unsigned slot = 0; slot < SectorBits / FillTargetWidth; slot++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      fill_target_t descriptor;
-      /* verilator lint_on UNUSEDSIGNAL */
-      descriptor   = t3_op_q.req.data[slot*FillTargetWidth+:FillTargetWidth];
-      fill_credits = fill_credits + CreditCountWidth'(descriptor.valid && descriptor.credit);
-    end
-  end
-
-  assign credit_return_o = t3_fire && t3_op_q.credit &&
-      (outcome == OutcomeAccess || outcome == OutcomeRespond) ? CreditCountWidth'(1) :
-      t3_fire && outcome == OutcomeFillDone && t3_op_q.error ? fill_credits : '0;
-
-  // data bank command
-  always_comb begin
-    response = '0;
-    response.kind = rsp_kind_of(t3_req.kind);
-    response.status = StatusOk;
-    response.tag = t3_req.tag;
-    if (outcome == OutcomeRespond && t3_bad_q) begin
-      response.status = StatusBadRequest;
-    end
-    if (outcome == OutcomeFillDone) begin
-      response.kind   = RspReadData;
-      response.status = t3_op_q.error ? StatusBusError : StatusOk;
-    end
-  end
-
-  assign cmd_valid_o = t3_fire && (outcome == OutcomeAccess || outcome == OutcomeRespond ||
-                                   outcome == OutcomeFillDone ||
-                                   (outcome == OutcomeAllocate && alloc_o.victim_dirty));
-
-  always_comb begin
-    cmd_o = '0;
-    cmd_o.frame = frame_of(t3_set, t3_hit_way_q);
-    cmd_o.sector = t3_sector;
-    cmd_o.offset = t3_req.addr[ByteIdxWidth-1:0];
-    cmd_o.mask = t3_req.mask;
-    cmd_o.data = t3_req.data;
-    cmd_o.amo_op = t3_req.amo_op;
-    cmd_o.amo_size = t3_req.amo_size;
-    cmd_o.sm = t3_req.sm;
-    cmd_o.rsp = response;
-    cmd_o.wb = MaxWbIdWidth'(wb_index_i);
-    unique case (outcome)
-      OutcomeAccess: begin
-        if (!t3_store) begin
-          cmd_o.cmd = DataRead;
-        end else if (t3_req.mask == '0) begin
-          cmd_o.cmd = DataRespond;
-        end else if (&t3_req.mask) begin
-          cmd_o.cmd = DataWrite;
-        end else begin
-          cmd_o.cmd = DataRmw;
-        end
-      end
-      OutcomeAllocate: begin
-        cmd_o.cmd = DataReadout;
-        cmd_o.frame = frame_of(t3_set, t3_victim_way_q);
-        cmd_o.readout_sectors = victim_state.sector_dirty;
-      end
-      OutcomeFillDone: cmd_o.cmd = DataFillDone;
-      default: cmd_o.cmd = DataRespond;
-    endcase
-  end
-
-  // events
-  always_comb begin
-    events_o = '0;
-    events_o.hit = t3_fire && t3_ingress && outcome == OutcomeAccess;
-    events_o.miss = t3_fire && t3_ingress &&
-                    (outcome == OutcomeAllocate || outcome == OutcomeAppend);
-    events_o.victim_dropped = t3_fire && outcome == OutcomeRespond && t3_victim_fill_q;
-  end
 
 `ifndef SYNTHESIS
   function automatic logic tags_unique(set_word_t word);
@@ -764,31 +755,50 @@ module bxw_tagpipe
   endfunction
 
   // one op per stage
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(inject_valid_i && inject_ready_o && issue_valid_i && issue_ready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {
+        inject_valid_i && inject_ready_o,
+        jobdone_valid_i && jobdone_ready_o,
+        issue_valid_i && issue_ready_o
+      }
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !t2_valid_q || t2_move);
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold && advance |=> !t3_valid_q);
 
-  // source and type of every op
+  // type of the op on every port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    t3_valid_q && t3_ingress |-> t3_op_q.op_type == OpRequest);
+    issue_valid_i && issue_ready_o |-> issue_op_i.op_type == OpRequest &&
+      issue_op_i.src != SrcMshr);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    t3_valid_q && !t3_ingress |-> t3_op_q.op_type != OpRequest);
+    inject_valid_i && inject_ready_o |->
+      inject_op_i.op_type inside {OpFillDone, OpTarget});
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jobdone_valid_i && jobdone_ready_o |-> jobdone_op_i.op_type == OpJobDone);
 
   // injected ops never bounce
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o |-> t3_ingress);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    t3_fire && t3_op_q.op_type == OpTarget |-> sector_hit);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    t3_fire && t3_op_q.op_type == OpFillDone |-> t3_line_hit_q && hit_state.busy);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    t3_fire && t3_op_q.op_type == OpFillDone && t3_op_q.error |-> t3_op_q.last);
 
   // busy frames belong to a live mshr and are never victims
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     t3_fire && t3_access_q && !older_replay && t3_line_hit_q && hit_state.busy |-> mshr_live);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_o && alloc_o.new_frame |-> !victim_state.busy);
+
+  // a retag in T4 held every op of its set in T2, which the cam corrections rely on
+  logic t4_retag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t4_retag_q <= 1'b0;
+    end else if (advance) begin
+      t4_retag_q <= t3_fire && t3_may_retag_q;
+    end
+  end
+
+  retag_ahead_never_same_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t3_valid_q && t4_retag_q |-> !t3_same_set_ahead_q)
+  else $error("bxw_tagpipe: op in T3 shares its set with a retag in T4");
 
   // no duplicate tags in a set
   assert property (@(posedge clk_i) disable iff (!rst_ni) t4_we_q |-> tags_unique(t4_word_q));
@@ -805,18 +815,26 @@ module bxw_tagpipe
     issue_valid_i && !issue_ready_o |=> issue_valid_i && $stable(
       issue_op_i
   ));
+  // a waiting target is withdrawn when the held-response slots run low
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inject_valid_i && !inject_ready_o |=> inject_valid_i && $stable(
+    inject_valid_i && !inject_ready_o && inject_op_i.op_type != OpTarget |=> inject_valid_i &&
+        $stable(
       inject_op_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !init_done_o |-> !issue_ready_o && !inject_ready_o);
+    jobdone_valid_i && !jobdone_ready_o |=> jobdone_valid_i && $stable(
+      jobdone_op_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !init_done_o |-> !issue_ready_o && !inject_ready_o && !jobdone_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_o |=> init_done_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {alloc_valid_o, append_valid_o, replay_valid_o}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     replay_valid_o || alloc_valid_o || append_valid_o |-> retire_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o || mark_valid_o || share_update_valid_o |-> t3_fire);
 `endif
 
 endmodule

@@ -8,8 +8,10 @@ module bxw_tagpipe_victim
     input  logic [ Cfg.Ways-1:0]                valid_i,
     input  logic [ Cfg.Ways-1:0]                busy_i,
     input  logic [ Cfg.Ways-1:0]                shared_i,
+    input  logic [ Cfg.Ways-1:0]                dirty_i,
     input  logic [ Cfg.Ways-1:0][RrpvWidth-1:0] rrpv_i,
     input  logic                                low_budget_i,
+    input  logic                                fill_i,
     output logic                                found_o,
     output logic [ WayWidth-1:0]                way_o,
     output logic [RrpvWidth-1:0]                age_o
@@ -21,6 +23,7 @@ module bxw_tagpipe_victim
   logic [Cfg.Ways-1:0] empty_ways;
   logic [Cfg.Ways-1:0] eligible_ways;
   logic [Cfg.Ways-1:0] unshared_ways;
+  logic [Cfg.Ways-1:0] clean_ways;
   logic [Cfg.Ways-1:0] candidate_ways;
   logic [RrpvLevels-1:0][Cfg.Ways-1:0] ways_at_level;
   logic [Cfg.Ways-1:0] chosen_ways;
@@ -30,7 +33,18 @@ module bxw_tagpipe_victim
   assign empty_ways = ~valid_i & ~busy_i;
   assign eligible_ways = valid_i & ~busy_i;
   assign unshared_ways = eligible_ways & ~shared_i;
-  assign candidate_ways = (low_budget_i && |unshared_ways) ? unshared_ways : eligible_ways;
+  assign clean_ways = unshared_ways & ~dirty_i;
+
+  // a victim fill may only displace a clean line without sharers
+  always_comb begin
+    if (fill_i) begin
+      candidate_ways = clean_ways;
+    end else if (low_budget_i && |unshared_ways) begin
+      candidate_ways = unshared_ways;
+    end else begin
+      candidate_ways = eligible_ways;
+    end
+  end
 
   // highest rrpv among candidates
   always_comb begin
@@ -63,7 +77,7 @@ module bxw_tagpipe_victim
     end
   end
 
-  assign found_o = |empty_ways || |eligible_ways;
+  assign found_o = |empty_ways || |candidate_ways;
   assign age_o   = (|empty_ways) ? '0 : RrpvDistant - chosen_level;
 
 endmodule

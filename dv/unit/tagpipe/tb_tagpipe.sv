@@ -8,12 +8,21 @@ module tb_tagpipe;
   localparam int unsigned PoolIdWidth = $clog2(Cfg.PoolEntries);
   localparam int unsigned WbIdWidth = $clog2(Cfg.WbLines);
   localparam int unsigned TrackerIdWidth = $clog2(Cfg.Trackers);
+  localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs);
+  localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps);
   localparam int unsigned TagWidth = line_tag_width(Cfg);
+  localparam int unsigned Descriptors = SectorBits / FillTargetWidth;
   localparam int unsigned TestSets = 3;
   localparam int unsigned LinesPerSet = Cfg.Ways + 4;
   localparam int unsigned StrictOps = 300;
-  localparam int unsigned RandomOps = 4000;
-  localparam longint StallLimit = 2000;
+  localparam int unsigned RandomOps = 6000;
+  localparam longint StallLimit = 3000;
+  localparam int unsigned FilterSlots = 256;
+  localparam int unsigned RegionSlots = 8;
+  localparam int unsigned TrackerSlots = 64;
+  localparam longint EpochPeriod = 700;
+  localparam longint FilterPeriod = 1100;
+  localparam longint JobQuarantine = 4;
 
   logic clk;
   logic rst_n;
@@ -24,6 +33,9 @@ module tb_tagpipe;
   logic inject_valid;
   logic inject_ready;
   op_t inject_op;
+  logic jobdone_valid;
+  logic jobdone_ready;
+  op_t jobdone_op;
   logic replay_valid;
   op_t replay_op;
   logic retire;
@@ -37,6 +49,7 @@ module tb_tagpipe;
   logic [LineAddrWidth-1:0] cam_line;
   logic cam_hit;
   logic [MshrIdWidth-1:0] cam_index;
+  logic tracker_cam_hit;
   logic [MshrIdWidth-1:0] status_index;
   mshr_status_t status;
   logic alloc_ok;
@@ -55,6 +68,36 @@ module tb_tagpipe;
   logic [MshrIdWidth-1:0] filldone_index;
   logic free_valid;
   logic [MshrIdWidth-1:0] free_index;
+  logic [LineAddrWidth-1:0] job_cam_line;
+  logic job_cam_hit;
+  logic [JobIndexWidth-1:0] job_cam_index;
+  logic [LineAddrWidth-1:0] victim_cam_line;
+  logic victim_cam_hit;
+  logic [JobIndexWidth-1:0] victim_cam_index;
+  logic [JobIndexWidth-1:0] job_status_index;
+  job_status_t job_status;
+  logic [JobIndexWidth-1:0] victim_status_index;
+  job_status_t victim_status;
+  logic job_ok;
+  logic [JobIndexWidth-1:0] job_index;
+  logic evict_job_ok;
+  logic [HeldIndexWidth-1:0] held_index;
+  logic read_hold_ok;
+  logic job_valid;
+  job_cmd_t job_cmd;
+  logic share_lookup_valid;
+  logic [LineAddrWidth-1:0] share_lookup_line;
+  logic share_t2_move;
+  logic share_advance;
+  line_mode_e share_mode;
+  logic share_update_valid;
+  logic [SmIdWidth-1:0] share_update_sm;
+  logic mark_valid;
+  logic [LineAddrWidth-1:0] mark_line;
+  logic [LineAddrWidth-1:0] check_line;
+  logic [EpochWidth-1:0] check_epoch;
+  logic check_drop;
+  logic [EpochWidth-1:0] epoch;
   logic cmd_valid;
   data_cmd_t cmd;
   logic cmd_almost_full;
@@ -64,50 +107,84 @@ module tb_tagpipe;
   bxw_tagpipe #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .issue_valid_i       (issue_valid),
-      .issue_ready_o       (issue_ready),
-      .issue_op_i          (issue_op),
-      .inject_valid_i      (inject_valid),
-      .inject_ready_o      (inject_ready),
-      .inject_op_i         (inject_op),
-      .replay_valid_o      (replay_valid),
-      .replay_op_o         (replay_op),
-      .retire_o            (retire),
-      .unblock_o           (unblock),
-      .credit_return_o     (credit_return),
-      .replay_entry_valid_i(replay_entry_valid),
-      .replay_entry_line_i (replay_entry_line),
-      .replay_entry_seq_i  (replay_entry_seq),
-      .replay_waiting_i    (replay_waiting),
-      .init_done_o         (init_done),
-      .cam_line_o          (cam_line),
-      .cam_hit_i           (cam_hit),
-      .cam_index_i         (cam_index),
-      .status_index_o      (status_index),
-      .status_i            (status),
-      .alloc_ok_i          (alloc_ok),
-      .alloc_index_i       (alloc_index),
-      .pool_ok_i           (pool_ok),
-      .pool_index_i        (pool_index),
-      .wb_ok_i             (wb_ok),
-      .wb_index_i          (wb_index),
-      .tracker_ok_i        (tracker_ok),
-      .tracker_index_i     (tracker_index),
-      .alloc_valid_o       (alloc_valid),
-      .alloc_o             (alloc),
-      .append_valid_o      (append_valid),
-      .append_o            (append),
-      .filldone_valid_o    (filldone_valid),
-      .filldone_index_o    (filldone_index),
-      .free_valid_o        (free_valid),
-      .free_index_o        (free_index),
-      .cmd_valid_o         (cmd_valid),
-      .cmd_o               (cmd),
-      .cmd_almost_full_i   (cmd_almost_full),
-      .low_budget_i        (low_budget),
-      .events_o            (events)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .issue_valid_i        (issue_valid),
+      .issue_ready_o        (issue_ready),
+      .issue_op_i           (issue_op),
+      .inject_valid_i       (inject_valid),
+      .inject_ready_o       (inject_ready),
+      .inject_op_i          (inject_op),
+      .jobdone_valid_i      (jobdone_valid),
+      .jobdone_ready_o      (jobdone_ready),
+      .jobdone_op_i         (jobdone_op),
+      .replay_valid_o       (replay_valid),
+      .replay_op_o          (replay_op),
+      .retire_o             (retire),
+      .unblock_o            (unblock),
+      .credit_return_o      (credit_return),
+      .replay_entry_valid_i (replay_entry_valid),
+      .replay_entry_line_i  (replay_entry_line),
+      .replay_entry_seq_i   (replay_entry_seq),
+      .replay_waiting_i     (replay_waiting),
+      .init_done_o          (init_done),
+      .cam_line_o           (cam_line),
+      .cam_hit_i            (cam_hit),
+      .cam_index_i          (cam_index),
+      .tracker_cam_hit_i    (tracker_cam_hit),
+      .status_index_o       (status_index),
+      .status_i             (status),
+      .alloc_ok_i           (alloc_ok),
+      .alloc_index_i        (alloc_index),
+      .pool_ok_i            (pool_ok),
+      .pool_index_i         (pool_index),
+      .wb_ok_i              (wb_ok),
+      .wb_index_i           (wb_index),
+      .tracker_ok_i         (tracker_ok),
+      .tracker_index_i      (tracker_index),
+      .alloc_valid_o        (alloc_valid),
+      .alloc_o              (alloc),
+      .append_valid_o       (append_valid),
+      .append_o             (append),
+      .filldone_valid_o     (filldone_valid),
+      .filldone_index_o     (filldone_index),
+      .free_valid_o         (free_valid),
+      .free_index_o         (free_index),
+      .job_cam_line_o       (job_cam_line),
+      .job_cam_hit_i        (job_cam_hit),
+      .job_cam_index_i      (job_cam_index),
+      .victim_cam_line_o    (victim_cam_line),
+      .victim_cam_hit_i     (victim_cam_hit),
+      .victim_cam_index_i   (victim_cam_index),
+      .job_status_index_o   (job_status_index),
+      .job_status_i         (job_status),
+      .victim_status_index_o(victim_status_index),
+      .victim_status_i      (victim_status),
+      .job_ok_i             (job_ok),
+      .job_index_i          (job_index),
+      .evict_job_ok_i       (evict_job_ok),
+      .held_index_i         (held_index),
+      .read_hold_ok_i       (read_hold_ok),
+      .job_valid_o          (job_valid),
+      .job_cmd_o            (job_cmd),
+      .share_lookup_valid_o (share_lookup_valid),
+      .share_lookup_line_o  (share_lookup_line),
+      .share_t2_move_o      (share_t2_move),
+      .share_advance_o      (share_advance),
+      .share_mode_i         (share_mode),
+      .share_update_valid_o (share_update_valid),
+      .share_update_sm_o    (share_update_sm),
+      .mark_valid_o         (mark_valid),
+      .mark_line_o          (mark_line),
+      .check_line_o         (check_line),
+      .check_epoch_o        (check_epoch),
+      .check_drop_i         (check_drop),
+      .epoch_i              (epoch),
+      .cmd_valid_o          (cmd_valid),
+      .cmd_o                (cmd),
+      .cmd_almost_full_i    (cmd_almost_full),
+      .low_budget_i         (low_budget),
+      .events_o             (events)
   );
 
   initial begin
@@ -122,6 +199,9 @@ module tb_tagpipe;
     logic [LineAddrWidth-1:0] line;
     logic [Sectors-1:0]       sector_valid;
     logic [Sectors-1:0]       sector_dirty;
+    logic [Cfg.NumSm-1:0]     sharers;
+    bit                       inv_pending;
+    line_mode_e               mode;
     logic [1:0]               rrpv;
     longint                   busy_cleared;
     longint                   busy_marked;
@@ -139,8 +219,46 @@ module tb_tagpipe;
   logic [Sectors-1:0] m_fill[Cfg.Mshrs];
   longint m_fill_time[Cfg.Mshrs];
   int m_count[Cfg.Mshrs];
+  bit m_wait_victim[Cfg.Mshrs];
+  int m_wait_victim_job[Cfg.Mshrs];
+  bit m_wait_own[Cfg.Mshrs];
+  int m_wait_own_job[Cfg.Mshrs];
   op_t m_targets[Cfg.Mshrs][$];
   op_t m_remaining[Cfg.Mshrs][$];
+  bit fills_paused;
+
+  // invalidation job stand-in
+  bit j_used[Cfg.Jobs];
+  bit j_live[Cfg.Jobs];
+  bit j_store[Cfg.Jobs];
+  logic [LineAddrWidth-1:0] j_line[Cfg.Jobs];
+  logic [SetWidth-1:0] j_set[Cfg.Jobs];
+  longint j_done_at[Cfg.Jobs];
+  longint j_free_at[Cfg.Jobs];
+  int j_holders[Cfg.Jobs];
+  bit jobs_auto;
+  op_t jobdone_queue[$];
+
+  // write tracker stand-in
+  bit t_valid[TrackerSlots];
+  logic [LineAddrWidth-1:0] t_line[TrackerSlots];
+  longint t_expire[TrackerSlots];
+
+  typedef struct {
+    logic [LineAddrWidth-1:0] line;
+    longint                   removed;
+  } tracker_gone_t;
+
+  tracker_gone_t tracker_gone[$];
+
+  // region monitor and filter stand-ins
+  line_mode_e region_mode[RegionSlots];
+  bit filter[FilterSlots];
+  logic [EpochWidth-1:0] epoch_now;
+  bit mirror_t2_valid;
+  bit mirror_t3_valid;
+  logic [LineAddrWidth-1:0] mirror_t2_line;
+  logic [LineAddrWidth-1:0] mirror_t3_line;
 
   typedef struct {
     op_t    op;
@@ -162,11 +280,19 @@ module tb_tagpipe;
   replay_t replays[$];
   gone_t gone[$];
   op_t inject_queue[$];
+  op_t directed_queue[$];
   logic [LineAddrWidth-1:0] lines[TestSets][LinesPerSet];
   logic [SetWidth-1:0] test_sets[TestSets];
+  logic [LineAddrWidth-1:0] dir_lines[TestSets][LinesPerSet];
+  line_mode_e dir_mode[TestSets][LinesPerSet];
+  logic [SetWidth-1:0] dir_sets[TestSets];
 
   longint cycle;
   bit strict;
+  bit directed;
+  bit burst;
+  bit read_hold_knob;
+  bit evict_knob;
   int ops_left;
   int errors;
   int checks;
@@ -174,46 +300,96 @@ module tb_tagpipe;
   int answered;
   int credits_taken;
   int credits_back;
-  int credits_dropped;
+  int credits_released;
   int replays_seen;
   int allocs_seen;
   int evictions_seen;
   int appends_seen;
   int hits_seen;
   int fill_errors_seen;
+  int tracked_seen;
+  int hinted_seen;
+  int sectors_dropped;
+  int held_reads_seen;
+  int held_writes_seen;
+  int store_jobs_seen;
+  int merges_seen;
+  int evict_jobs_seen;
+  int evict_merges_seen;
+  int own_waits_seen;
+  int fills_kept;
+  int fills_dropped;
+  int jobdone_cleared;
+  int jobdone_kept;
+  int atomics_seen;
+  int tracked_descriptors;
+  int hinted_descriptors;
   logic [SeqWidth-1:0] next_seq;
+  logic [ReqTagWidth-1:0] next_tag;
   int last_set_pick;
   int last_line_pick;
+  logic [SetWidth-1:0] last_left_set;
+  bit last_left_known;
 
-  // sampled outputs of one cycle
-  logic s_issue_fire;
-  logic s_inject_fire;
-  op_t s_issue_op;
-  op_t s_inject_op;
-  logic s_replay_valid;
-  op_t s_replay_op;
-  logic s_retire;
-  logic s_unblock;
+  // outputs and offered inputs of one cycle
+  typedef struct {
+    logic                      issue_fire;
+    logic                      inject_fire;
+    logic                      jobdone_fire;
+    op_t                       issue_op;
+    op_t                       inject_op;
+    op_t                       jobdone_op;
+    logic                      replay_valid;
+    op_t                       replay_op;
+    logic                      retire;
+    logic                      unblock;
+    logic [5:0]                credit;
+    logic                      alloc_valid;
+    mshr_alloc_t               alloc;
+    logic                      append_valid;
+    mshr_append_t              append;
+    logic                      filldone_valid;
+    logic [MshrIdWidth-1:0]    filldone_index;
+    logic                      free_valid;
+    logic [MshrIdWidth-1:0]    free_index;
+    logic                      cmd_valid;
+    data_cmd_t                 cmd;
+    events_t                   events;
+    logic                      job_valid;
+    job_cmd_t                  job_cmd;
+    logic                      lookup_valid;
+    logic [LineAddrWidth-1:0]  lookup_line;
+    logic                      t2_move;
+    logic                      advance;
+    line_mode_e                share_mode;
+    logic                      update_valid;
+    logic [SmIdWidth-1:0]      update_sm;
+    logic                      mark_valid;
+    logic [LineAddrWidth-1:0]  mark_line;
+    logic [LineAddrWidth-1:0]  check_line;
+    logic [EpochWidth-1:0]     check_epoch;
+    logic                      check_drop;
+    logic [EpochWidth-1:0]     epoch;
+    logic                      alloc_ok;
+    logic [MshrIdWidth-1:0]    alloc_index;
+    logic                      pool_ok;
+    logic                      wb_ok;
+    logic [WbIdWidth-1:0]      wb_index;
+    logic                      tracker_ok;
+    logic                      replay_waiting;
+    logic                      job_ok;
+    logic [JobIndexWidth-1:0]  job_index;
+    logic                      evict_job_ok;
+    logic [HeldIndexWidth-1:0] held_index;
+    logic                      read_hold_ok;
+  } sample_t;
+
+  sample_t s;
+  sample_t left;
+  sample_t last_filldone;
+  op_t left_op;
+  int left_count;
   bit unblock_expected;
-  logic [5:0] s_credit;
-  logic s_alloc_valid;
-  mshr_alloc_t s_alloc;
-  logic s_append_valid;
-  mshr_append_t s_append;
-  logic s_filldone_valid;
-  logic [MshrIdWidth-1:0] s_filldone_index;
-  logic s_free_valid;
-  logic [MshrIdWidth-1:0] s_free_index;
-  logic s_cmd_valid;
-  data_cmd_t s_cmd;
-  events_t s_events;
-  logic s_alloc_ok;
-  logic [MshrIdWidth-1:0] s_alloc_index;
-  logic s_pool_ok;
-  logic s_wb_ok;
-  logic [WbIdWidth-1:0] s_wb_index;
-  logic s_tracker_ok;
-  logic s_replay_waiting;
 
   task automatic fail(string what);
     errors++;
@@ -225,15 +401,18 @@ module tb_tagpipe;
     if (!condition) fail(what);
   endtask
 
-  function automatic logic [MaxFrameWidth-1:0] frame(logic [SetWidth-1:0] set,
-                                                     logic [WayWidth-1:0] way);
-    return MaxFrameWidth'({set, way});
+  function automatic logic [MaxFrameWidth-1:0] frame(logic [SetWidth-1:0] set, int way);
+    return MaxFrameWidth'({set, WayWidth'(way)});
   endfunction
 
   function automatic bit older(logic [SeqWidth-1:0] first, logic [SeqWidth-1:0] second);
     logic [SeqWidth-1:0] distance;
     distance = first - second;
     return distance[SeqWidth-1];
+  endfunction
+
+  function automatic logic [Cfg.NumSm-1:0] sm_bit(logic [SmIdWidth-1:0] sm);
+    return Cfg.NumSm'(1) << sm;
   endfunction
 
   // mshr lookups
@@ -256,6 +435,63 @@ module tb_tagpipe;
     status.line   = m_line[status_index];
   end
 
+  always_comb begin
+    tracker_cam_hit = 1'b0;
+    for (int i = 0; i < TrackerSlots; i++) begin
+      if (t_valid[i] && t_line[i] == cam_line) tracker_cam_hit = 1'b1;
+    end
+  end
+
+  // job lookups, live jobs only
+  always_comb begin
+    job_cam_hit = 1'b0;
+    job_cam_index = '0;
+    victim_cam_hit = 1'b0;
+    victim_cam_index = '0;
+    for (int j = 0; j < Cfg.Jobs; j++) begin
+      if (j_live[j] && j_line[j] == job_cam_line) begin
+        job_cam_hit   = 1'b1;
+        job_cam_index = JobIndexWidth'(j);
+      end
+      if (j_live[j] && j_line[j] == victim_cam_line) begin
+        victim_cam_hit   = 1'b1;
+        victim_cam_index = JobIndexWidth'(j);
+      end
+    end
+  end
+
+  always_comb begin
+    job_status = '0;
+    job_status.live = j_live[job_status_index];
+    job_status.line = j_line[job_status_index];
+    victim_status = '0;
+    victim_status.live = j_live[victim_status_index];
+    victim_status.line = j_line[victim_status_index];
+  end
+
+  // store filter and epoch check
+  function automatic int filter_slot(logic [LineAddrWidth-1:0] line);
+    return int'(line[7:0] ^ line[15:8]) % FilterSlots;
+  endfunction
+
+  function automatic bit epoch_stale(logic [EpochWidth-1:0] fill_epoch,
+                                     logic [EpochWidth-1:0] current);
+    return fill_epoch > current || current - fill_epoch >= 2;
+  endfunction
+
+  always_comb begin
+    check_drop = filter[filter_slot(check_line)] || epoch_stale(check_epoch, epoch);
+  end
+
+  function automatic line_mode_e mode_of(logic [LineAddrWidth-1:0] line);
+    for (int s = 0; s < TestSets; s++) begin
+      for (int l = 0; l < LinesPerSet; l++) begin
+        if (dir_lines[s][l] == line) return dir_mode[s][l];
+      end
+    end
+    return region_mode[int'(line>>5)%RegionSlots];
+  endfunction
+
   function automatic int find_way(logic [SetWidth-1:0] set, logic [LineAddrWidth-1:0] line);
     for (int w = 0; w < Cfg.Ways; w++) begin
       if (model[set][w].valid && model[set][w].line == line) return w;
@@ -269,6 +505,59 @@ module tb_tagpipe;
     end
     return -1;
   endfunction
+
+  function automatic int live_job(logic [LineAddrWidth-1:0] line);
+    for (int j = 0; j < Cfg.Jobs; j++) begin
+      if (j_live[j] && j_line[j] == line) return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_job();
+    for (int j = 0; j < Cfg.Jobs; j++) begin
+      if (!j_used[j]) return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic int eviction_jobs();
+    int count;
+    count = 0;
+    for (int j = 0; j < Cfg.Jobs; j++) if (j_used[j] && !j_store[j]) count++;
+    return count;
+  endfunction
+
+  function automatic bit jobs_busy();
+    for (int j = 0; j < Cfg.Jobs; j++) if (j_used[j]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit tracker_recent(logic [LineAddrWidth-1:0] line, longint since);
+    for (int i = 0; i < TrackerSlots; i++) if (t_valid[i] && t_line[i] == line) return 1'b1;
+    foreach (tracker_gone[i]) begin
+      if (tracker_gone[i].line == line && tracker_gone[i].removed >= since) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int tracker_free();
+    int count;
+    count = 0;
+    for (int i = 0; i < TrackerSlots; i++) if (!t_valid[i]) count++;
+    return count;
+  endfunction
+
+  task automatic tracker_add(logic [LineAddrWidth-1:0] line, longint lifetime);
+    for (int i = 0; i < TrackerSlots; i++) begin
+      if (!t_valid[i]) begin
+        t_valid[i]  = 1'b1;
+        t_line[i]   = line;
+        t_expire[i] = cycle + lifetime;
+        return;
+      end
+    end
+    fail("tracker stand-in full");
+  endtask
 
   // plain srrip on the reference state
   function automatic int srrip_victim(logic [SetWidth-1:0] set, output int age);
@@ -317,6 +606,22 @@ module tb_tagpipe;
     endcase
   endfunction
 
+  // requests refused by the slice, from the request rules
+  function automatic bit bad_request(req_t req);
+    bit misaligned;
+    if (req.scope == ScopeRsvd) return 1'b1;
+    if (req.kind == ReqWrite && req.scope == ScopeSystem) return 1'b1;
+    if (req.kind != ReqAtomic) return 1'b0;
+    if (req.scope == ScopeSystem) return 1'b1;
+    misaligned = req.amo_size == AmoSize64 ? req.addr[2:0] != 0 : req.addr[1:0] != 0;
+    return misaligned || int'(req.amo_op) > 10 ||
+        (req.amo_op == AmoFadd && req.amo_size == AmoSize64);
+  endfunction
+
+  function automatic bit is_write(req_kind_e kind);
+    return kind == ReqWrite || kind == ReqAtomic;
+  endfunction
+
   function automatic op_t make_request();
     op_t op;
     int  set_pick;
@@ -335,18 +640,20 @@ module tb_tagpipe;
     op.op_type = OpRequest;
     op.line = lines[set_pick][line_pick];
     op.set = MaxSetIdWidth'(test_sets[set_pick]);
-    op.seq = next_seq;
     op.req.sm = SmIdWidth'($urandom_range(Cfg.NumSm - 1));
     op.req.tag = ReqTagWidth'($urandom);
     op.req.addr = {op.line, SectorIdxWidth'($urandom_range(Sectors - 1)), ByteIdxWidth'(0)};
     op.req.scope = ScopeGpu;
     op.req.data = {8{$urandom}};
+    op.req.amo_op = amo_op_e'($urandom_range(10));
+    op.req.amo_size = amo_size_e'($urandom_range(1));
+    op.req.epoch = epoch_now;
     roll = $urandom_range(99);
-    if (strict || roll < 50) begin
+    if (strict || roll < 48) begin
       op.req.kind = ReqRead;
       if ($urandom_range(9) == 0) op.req.scope = ScopeCta;
       if (!strict && $urandom_range(9) == 0) op.req.scope = ScopeSystem;
-    end else if (roll < 82) begin
+    end else if (roll < 76) begin
       op.req.kind  = ReqWrite;
       op.req.scope = $urandom_range(1) ? ScopeGpu : ScopeCta;
       case ($urandom_range(
@@ -356,11 +663,25 @@ module tb_tagpipe;
         1: op.req.mask = '0;
         default: op.req.mask = SectorBytes'({$urandom});
       endcase
-    end else if (roll < 87) begin
-      op.req.kind = ReqVictimFill;
-    end else if (roll < 91) begin
+    end else if (roll < 86) begin
+      op.req.kind  = ReqVictimFill;
+      op.req.scope = scope_e'($urandom_range(2));
+      case ($urandom_range(
+          7
+      ))
+        0: op.req.epoch = epoch_now - 1;
+        1: op.req.epoch = epoch_now - 2;
+        2: op.req.epoch = epoch_now + 1;
+        default: ;
+      endcase
+    end else if (roll < 93) begin
       op.req.kind = ReqAtomic;
-    end else if (roll < 95) begin
+      op.req.scope = $urandom_range(9) == 0 ? ScopeSystem : ScopeGpu;
+      op.req.addr[ByteIdxWidth-1:0] = op.req.amo_size == AmoSize64 ?
+          ByteIdxWidth'($urandom_range(3) * 8) : ByteIdxWidth'($urandom_range(7) * 4);
+      if ($urandom_range(9) == 0) op.req.addr[ByteIdxWidth-1:0] = ByteIdxWidth'($urandom);
+      if ($urandom_range(14) == 0) op.req.amo_op = amo_op_e'(4'd11 + 4'($urandom_range(4)));
+    end else if (roll < 96) begin
       op.req.kind  = ReqWrite;
       op.req.scope = ScopeSystem;
       op.req.mask  = '1;
@@ -368,11 +689,33 @@ module tb_tagpipe;
       op.req.kind  = $urandom_range(1) ? ReqRead : ReqWrite;
       op.req.scope = ScopeRsvd;
     end
-    op.credit = op.req.kind == ReqWrite || op.req.kind == ReqAtomic;
+    op.credit = is_write(op.req.kind);
     return op;
   endfunction
 
-  // fill-done pass: read targets up to the first store, every target on an error
+  // directed requests
+  function automatic op_t directed_op(req_kind_e kind, int sm, logic [LineAddrWidth-1:0] line,
+                                      int sector, logic [SetWidth-1:0] set);
+    op_t op;
+    op = '0;
+    op.src = SrcNew;
+    op.op_type = OpRequest;
+    op.line = line;
+    op.set = MaxSetIdWidth'(set);
+    op.req.kind = kind;
+    op.req.scope = ScopeGpu;
+    op.req.sm = SmIdWidth'(sm);
+    op.req.tag = next_tag;
+    op.req.addr = {line, SectorIdxWidth'(sector), ByteIdxWidth'(0)};
+    op.req.mask = '1;
+    op.req.data = {8{$urandom}};
+    op.req.epoch = epoch_now;
+    op.credit = is_write(kind);
+    next_tag = next_tag + 1'b1;
+    return op;
+  endfunction
+
+  // fill-done pass: read targets up to the first store or atomic, every target on an error
   task automatic start_fill(int index);
     op_t op;
     int slot;
@@ -385,12 +728,12 @@ module tb_tagpipe;
     op.set = MaxSetIdWidth'(m_set[index]);
     op.mshr = MaxMshrIdWidth'(index);
     op.fill_sectors = m_fill[index];
-    op.error = $urandom_range(19) == 0;
+    op.error = !directed && $urandom_range(19) == 0;
     slot = 0;
     stop = 1'b0;
     m_remaining[index].delete();
     for (int t = 0; t < m_targets[index].size(); t++) begin
-      if (!op.error && m_targets[index][t].req.kind == ReqWrite) stop = 1'b1;
+      if (!op.error && is_write(m_targets[index][t].req.kind)) stop = 1'b1;
       if (stop) begin
         m_remaining[index].push_back(m_targets[index][t]);
       end else begin
@@ -400,10 +743,13 @@ module tb_tagpipe;
         descriptor.sm = m_targets[index][t].req.sm;
         descriptor.tag = m_targets[index][t].req.tag;
         descriptor.sector = m_targets[index][t].req.addr[LineOffsetWidth-1:ByteIdxWidth];
+        descriptor.credit = m_targets[index][t].credit;
+        descriptor.system = m_targets[index][t].req.scope == ScopeSystem;
+        descriptor.tracked = $urandom_range(1);
+        descriptor.hint = $urandom_range(1);
         op.req.data[slot*FillTargetWidth+:FillTargetWidth] = descriptor;
         op.read_sms[m_targets[index][t].req.sm] = 1'b1;
         slot++;
-        if (op.error && m_targets[index][t].credit) credits_dropped++;
       end
     end
     op.last = m_remaining[index].size() == 0;
@@ -423,16 +769,326 @@ module tb_tagpipe;
     end
   endtask
 
+  // job stand-in: created and merged at T3, finished by time or by the directed checks
+  task automatic job_create(int index, logic [LineAddrWidth-1:0] line, logic [SetWidth-1:0] set,
+                            bit store, int holders, string name);
+    expect_true(index >= 0 && index < Cfg.Jobs && !j_used[index], {name, ": job index not free"});
+    expect_true(live_job(line) < 0, {name, ": second live job for a line"});
+    if (index < 0 || index >= Cfg.Jobs) return;
+    j_used[index] = 1'b1;
+    j_live[index] = 1'b1;
+    j_store[index] = store;
+    j_line[index] = line;
+    j_set[index] = set;
+    j_done_at[index] = cycle + $urandom_range(2, 60);
+    j_holders[index] = holders;
+  endtask
+
+  task automatic job_finish(int index, bit send_done);
+    op_t op;
+    j_live[index] = 1'b0;
+    j_free_at[index] = cycle + JobQuarantine;
+    for (int i = 0; i < Cfg.Mshrs; i++) begin
+      if (m_valid[i] && m_wait_victim[i] && m_wait_victim_job[i] == index) m_wait_victim[i] = 1'b0;
+      if (m_valid[i] && m_wait_own[i] && m_wait_own_job[i] == index) m_wait_own[i] = 1'b0;
+    end
+    if (j_store[index] && send_done) begin
+      op = '0;
+      op.src = op_src_e'($urandom_range(2));
+      op.op_type = OpJobDone;
+      op.line = j_line[index];
+      op.set = MaxSetIdWidth'(j_set[index]);
+      op.seq = SeqWidth'($urandom);
+      op.req.data = {8{$urandom}};
+      jobdone_queue.push_back(op);
+    end
+  endtask
+
+  task automatic push_jobdone(logic [LineAddrWidth-1:0] line, logic [SetWidth-1:0] set);
+    op_t op;
+    op = '0;
+    op.src = SrcMshr;
+    op.op_type = OpJobDone;
+    op.line = line;
+    op.set = MaxSetIdWidth'(set);
+    jobdone_queue.push_back(op);
+  endtask
+
+  // held store credits come back once the job index is free again
+  task automatic jobs_advance();
+    for (int j = 0; j < Cfg.Jobs; j++) begin
+      if (j_live[j] && jobs_auto && j_done_at[j] <= cycle) job_finish(j, 1'b1);
+      if (j_used[j] && !j_live[j] && j_free_at[j] <= cycle) begin
+        j_used[j] = 1'b0;
+        credits_released += j_holders[j];
+        j_holders[j] = 0;
+      end
+    end
+  endtask
+
   function automatic int descriptor_count(logic [SectorBits-1:0] data);
     fill_target_t descriptor;
     int count;
     count = 0;
-    for (int slot = 0; slot < Cfg.Targets; slot++) begin
+    for (int slot = 0; slot < Descriptors; slot++) begin
       descriptor = data[slot*FillTargetWidth+:FillTargetWidth];
       if (descriptor.valid) count++;
     end
     return count;
   endfunction
+
+  task automatic expect_job(string name, bit create, int index, logic [LineAddrWidth-1:0] line,
+                            bit store, logic [Cfg.NumSm-1:0] sms, bit hold, bit hold_read);
+    expect_true(
+        s.job_valid && s.job_cmd.create == create && int'(s.job_cmd.index) == index &&
+                    s.job_cmd.line == line && s.job_cmd.set == MaxSetIdWidth'(set_hash(
+        Cfg, line
+        )) && s.job_cmd.store == store && s.job_cmd.sms == MaxSm'(sms) && s.job_cmd.hold == hold &&
+            s.job_cmd.hold_read == hold_read &&
+            (!hold || s.job_cmd.held == MaxHeldIdWidth'(s.held_index)),
+        $sformatf(
+        "%s: job command %p, expected create %0d index %0d store %0d sms %0h hold %0d/%0d",
+        name,
+        s.job_cmd,
+        create,
+        index,
+        store,
+        sms,
+        hold,
+        hold_read
+        ));
+  endtask
+
+  task automatic age_set(logic [SetWidth-1:0] set, int chosen);
+    int age;
+    age = model[set][chosen].valid ? 3 - model[set][chosen].rrpv : 0;
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      model[set][w].rrpv = (model[set][w].rrpv + age > 3) ? 2'd3 : 2'(model[set][w].rrpv + age);
+    end
+  endtask
+
+  // a read, store or atomic performed on a valid sector, from the ingress or as a target
+  task automatic check_access(op_t op, int way, string name);
+    logic [SetWidth-1:0] set;
+    logic [SectorIdxWidth-1:0] sector;
+    logic [Cfg.NumSm-1:0] requester;
+    logic [Cfg.NumSm-1:0] others;
+    bit request;
+    bit read;
+    bit atomic;
+    bit write;
+    bit system;
+    bit open;
+    bit held;
+    bit tracked;
+    bit hint;
+    int job;
+    line_mode_e mode;
+    data_cmd_e kind;
+    set = op.set[SetWidth-1:0];
+    sector = op.req.addr[LineOffsetWidth-1:ByteIdxWidth];
+    requester = sm_bit(op.req.sm);
+    request = op.op_type == OpRequest;
+    read = op.req.kind == ReqRead;
+    atomic = op.req.kind == ReqAtomic;
+    write = is_write(op.req.kind);
+    system = op.req.scope == ScopeSystem;
+    job = live_job(op.line);
+    open = model[set][way].sharers == '0 && !model[set][way].inv_pending;
+    mode = request && open ? mode_of(op.line) : model[set][way].mode;
+    if (read) kind = DataRead;
+    else if (atomic) kind = DataAtomic;
+    else if (op.req.mask == '0) kind = DataRespond;
+    else if (&op.req.mask) kind = DataWrite;
+    else kind = DataRmw;
+
+    expect_true(s.cmd_valid && s.cmd.cmd == kind && s.cmd.frame == frame(set, way
+                ) && s.cmd.sector == sector && s.cmd.sm == op.req.sm &&
+                    s.cmd.rsp.tag == op.req.tag && s.cmd.rsp.kind == response_kind(
+                op.req.kind) && s.cmd.rsp.status == StatusOk, $sformatf(
+                "%s: access command %p", name, s.cmd));
+    expect_true(read || (s.cmd.mask == op.req.mask && s.cmd.data == op.req.data), {
+                name, ": store data"});
+    expect_true(
+        !atomic || (s.cmd.offset == op.req.addr[ByteIdxWidth-1:0] &&
+                                s.cmd.amo_op == op.req.amo_op &&
+                                s.cmd.amo_size == op.req.amo_size),
+        {name, ": atomic fields"});
+    expect_true(!s.alloc_valid && !s.append_valid && !s.replay_valid, {name, ": access only"});
+
+    others = model[set][way].sharers & ~requester;
+    if (read) begin
+      tracked = 1'b0;
+      hint = 1'b0;
+      if (job >= 0) begin
+        expect_job(name, 1'b0, job, op.line, 1'b0, '0, 1'b1, 1'b1);
+        held = 1'b1;
+        held_reads_seen++;
+      end else begin
+        expect_true(!s.job_valid, {name, ": job command on a read"});
+        held = 1'b0;
+        tracked = !system && !model[set][way].inv_pending && mode == ModeInclusive;
+        hint = !system && !model[set][way].inv_pending && mode == ModeExclusive &&
+            model[set][way].sharers == '0;
+      end
+      expect_true(
+          s.cmd.rsp.tracked == tracked && s.cmd.rsp.hint == hint &&
+                      (!hint || s.cmd.rsp.epoch == s.epoch),
+          $sformatf(
+          "%s: tracked %0d hint %0d, expected %0d %0d",
+          name,
+          s.cmd.rsp.tracked,
+          s.cmd.rsp.hint,
+          tracked,
+          hint
+          ));
+      expect_true(!s.mark_valid, {name, ": read marked the filter"});
+    end else begin
+      expect_true(!s.cmd.rsp.tracked && !s.cmd.rsp.hint, {name, ": store response flags"});
+      if (job >= 0) begin
+        expect_job(name, 1'b0, job, op.line, 1'b1, others, 1'b1, 1'b0);
+        held = 1'b1;
+        j_holders[job] += int'(op.credit);
+        merges_seen++;
+      end else if (others != '0) begin
+        expect_true(s.job_ok, {name, ": store job without an offer"});
+        expect_job(name, 1'b1, int'(s.job_index), op.line, 1'b1, others, 1'b1, 1'b0);
+        held = 1'b1;
+        job_create(int'(s.job_index), op.line, set, 1'b1, int'(op.credit), name);
+        store_jobs_seen++;
+      end else begin
+        expect_true(!s.job_valid, {name, ": job command on an unshared store"});
+        held = 1'b0;
+      end
+      expect_true(s.mark_valid && s.mark_line == op.line, {name, ": filter mark"});
+      if (held) held_writes_seen++;
+      if (atomic) atomics_seen++;
+    end
+    expect_true(s.cmd.hold == held && (!held || s.cmd.held == MaxHeldIdWidth'(s.held_index)), {
+                name, ": hold"});
+    expect_true(s.credit == 6'(op.credit && !(write && held)), {name, ": credit"});
+
+    if (tracked) tracked_seen++;
+    if (hint) hinted_seen++;
+    model[set][way].rrpv = 0;
+    if (request && open) model[set][way].mode = mode_of(op.line);
+    if (read) begin
+      if (tracked) model[set][way].sharers |= requester;
+      if (hint && request && !model[set][way].sector_dirty[sector]) begin
+        model[set][way].sector_valid[sector] = 1'b0;
+        sectors_dropped++;
+      end
+    end else begin
+      if (atomic || op.req.mask != '0) model[set][way].sector_dirty[sector] = 1'b1;
+      model[set][way].sharers &= requester;
+      if (held) model[set][way].inv_pending = 1'b1;
+    end
+  endtask
+
+  // victim fill, kept or dropped
+  task automatic check_victim_fill(flight_t flight, string name);
+    op_t op;
+    logic [SetWidth-1:0] set;
+    logic [SectorIdxWidth-1:0] sector;
+    int way;
+    bit must_drop;
+    bit may_drop;
+    bit kept;
+    bit any_empty;
+    bit any_frame;
+    op = flight.op;
+    set = op.set[SetWidth-1:0];
+    sector = op.req.addr[LineOffsetWidth-1:ByteIdxWidth];
+    way = find_way(set, op.line);
+    expect_true(s.check_line == op.line && s.check_epoch == op.req.epoch, {name, ": filter check"});
+    expect_true(s.check_drop == (filter[filter_slot(op.line)] || epoch_stale(op.req.epoch, s.epoch
+                )), {name, ": filter result"});
+
+    any_empty = 1'b0;
+    any_frame = 1'b0;
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      if (!model[set][w].valid && !model[set][w].busy) any_empty = 1'b1;
+      if (model[set][w].valid && !model[set][w].busy && model[set][w].sharers == '0 &&
+          !model[set][w].inv_pending && model[set][w].sector_dirty == '0 &&
+          live_job(
+              model[set][w].line
+          ) < 0) begin
+        any_frame = 1'b1;
+      end
+    end
+    must_drop = s.check_drop || find_mshr(op.line) >= 0 || live_job(op.line) >= 0 ||
+        tracker_recent(op.line, cycle) || line_queued(op);
+    if (way >= 0) begin
+      must_drop |= model[set][way].sector_valid[sector] || model[set][way].inv_pending ||
+          model[set][way].busy;
+    end else begin
+      must_drop |= !any_empty && !any_frame;
+    end
+    may_drop = must_drop || tracker_recent(op.line, flight.accepted) || line_replayed_since(
+        op, flight.accepted) || (way < 0 && !any_empty && last_left_known && last_left_set == set);
+
+    kept = s.cmd_valid && s.cmd.cmd == DataWrite;
+    expect_true(s.cmd_valid && (kept || s.cmd.cmd == DataRespond), {name, ": fill command"});
+    expect_true(
+        s.cmd.rsp.kind == RspVictimAck && s.cmd.rsp.status == StatusOk &&
+                    s.cmd.rsp.tag == op.req.tag && s.cmd.sm == op.req.sm &&
+                    !s.cmd.rsp.tracked && !s.cmd.rsp.hint && !s.cmd.hold,
+        {name, ": fill response"});
+    expect_true(
+        !s.job_valid && !s.mark_valid && !s.update_valid && !s.alloc_valid &&
+                    !s.append_valid && !s.replay_valid && s.credit == 6'(op.credit),
+        {name, ": fill side effects"});
+    expect_true(s.events.victim_kept == kept && s.events.victim_dropped == !kept, {
+                name, ": fill events"});
+    if (!kept) begin
+      expect_true(may_drop, {name, ": victim fill dropped without a cause"});
+      fills_dropped++;
+      return;
+    end
+
+    expect_true(!must_drop, {name, ": victim fill kept against a drop condition"});
+    expect_true(s.cmd.mask == '1 && s.cmd.data == op.req.data && s.cmd.sector == sector, {
+                name, ": fill write"});
+    fills_kept++;
+    if (way >= 0) begin
+      expect_true(s.cmd.frame == frame(set, way), {name, ": fill frame"});
+      if (model[set][way].sharers == '0 && !model[set][way].inv_pending) begin
+        model[set][way].mode = mode_of(op.line);
+      end
+      model[set][way].sector_valid[sector] = 1'b1;
+      model[set][way].sector_dirty[sector] = 1'b0;
+    end else begin
+      int chosen;
+      chosen = int'(s.cmd.frame[WayWidth-1:0]);
+      expect_true(s.cmd.frame[MaxFrameWidth-1:WayWidth] == (MaxFrameWidth - WayWidth)'(set), {
+                  name, ": fill set"});
+      if (any_empty) begin
+        expect_true(!model[set][chosen].valid && !model[set][chosen].busy, {
+                    name, ": fill took a valid way while one was empty"});
+      end else begin
+        expect_true(
+            model[set][chosen].valid && !model[set][chosen].busy &&
+                        model[set][chosen].sharers == '0 && !model[set][chosen].inv_pending &&
+                        model[set][chosen].sector_dirty == '0 &&
+                        live_job(
+            model[set][chosen].line) < 0, {name, ": fill displaced a line it may not"});
+      end
+      age_set(set, chosen);
+      model[set][chosen] = '{
+          valid: 1'b1,
+          busy: 1'b0,
+          line: op.line,
+          sector_valid: Sectors'(1) << sector,
+          sector_dirty: '0,
+          sharers: '0,
+          inv_pending: 1'b0,
+          mode: mode_of(op.line),
+          rrpv: 2'd2,
+          busy_cleared: cycle,
+          busy_marked: 0
+      };
+    end
+  endtask
 
   // checks one ingress request that left T3
   task automatic check_request(flight_t flight);
@@ -443,31 +1099,40 @@ module tb_tagpipe;
     int index;
     int victim;
     int age;
+    int job;
     bit bad;
-    bit store;
+    bit write;
     bit replay_allowed;
     string name;
     op = flight.op;
     set = op.set[SetWidth-1:0];
     sector = op.req.addr[LineOffsetWidth-1:ByteIdxWidth];
-    store = op.req.kind == ReqWrite;
-    bad = op.req.scope == ScopeRsvd || op.req.kind == ReqAtomic ||
-        (store && op.req.scope == ScopeSystem);
+    write = is_write(op.req.kind);
+    bad = bad_request(op.req);
     way = find_way(set, op.line);
     index = find_mshr(op.line);
-    $sformat(name, "seq %0h line %0h", op.seq, op.line);
-    expect_true(s_retire, {name, ": no retire"});
+    job = live_job(op.line);
+    $sformat(name, "seq %0h line %0h %s", op.seq, op.line, op.req.kind.name());
+    expect_true(s.retire, {name, ": no retire"});
+    expect_true(s.share_mode == mode_of(op.line), {name, ": region mode of another op"});
 
-    if (bad || op.req.kind == ReqVictimFill) begin
-      expect_true(s_cmd_valid && s_cmd.cmd == DataRespond, {name, ": expected a respond command"});
-      expect_true(s_cmd.rsp.status == (bad ? StatusBadRequest : StatusOk), {name, ": status"});
-      expect_true(s_cmd.rsp.kind == response_kind(op.req.kind
-                  ) && s_cmd.rsp.tag == op.req.tag && s_cmd.sm == op.req.sm, {
+    if (!bad && op.req.kind == ReqVictimFill) begin
+      check_victim_fill(flight, name);
+      answered++;
+      return;
+    end
+
+    if (bad) begin
+      expect_true(s.cmd_valid && s.cmd.cmd == DataRespond, {name, ": expected a respond command"});
+      expect_true(s.cmd.rsp.status == StatusBadRequest && !s.cmd.hold, {name, ": status"});
+      expect_true(s.cmd.rsp.kind == response_kind(op.req.kind
+                  ) && s.cmd.rsp.tag == op.req.tag && s.cmd.sm == op.req.sm, {
                   name, ": respond fields"});
-      expect_true(s_credit == 6'(op.credit), {name, ": credit on respond"});
-      expect_true(!s_alloc_valid && !s_append_valid && !s_replay_valid, {name, ": respond only"});
-      expect_true(s_events.victim_dropped == (op.req.kind == ReqVictimFill && !bad), {
-                  name, ": victim event"});
+      expect_true(s.credit == 6'(op.credit), {name, ": credit on respond"});
+      expect_true(
+          !s.alloc_valid && !s.append_valid && !s.replay_valid && !s.job_valid &&
+                      !s.mark_valid && !s.update_valid && !s.events.victim_dropped,
+          {name, ": respond only"});
       answered++;
       return;
     end
@@ -487,55 +1152,73 @@ module tb_tagpipe;
       replay_allowed |= busy_any_time;
     end
 
-    if (s_replay_valid) begin
+    if (s.replay_valid) begin
       bit needed;
       needed = line_queued(op) || replay_allowed;
       if (index >= 0) begin
-        needed |= m_closed[index] || m_count[index] >= Cfg.Targets || (store && !s_pool_ok) ||
+        needed |= m_closed[index] || m_count[index] >= Cfg.Targets || (write && !s.pool_ok) ||
             op.req.scope == ScopeSystem;
-      end else if (!(way >= 0 && model[set][way].sector_valid[sector])) begin
-        needed |= (op.src == SrcNew && s_replay_waiting) || !s_alloc_ok || (store && !s_pool_ok);
+      end else if (way >= 0 && model[set][way].sector_valid[sector]) begin
+        needed |= op.req.kind == ReqRead && job >= 0 && !s.read_hold_ok;
+      end else begin
+        needed |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok || (write && !s.pool_ok);
         if (way >= 0) begin
           needed |= model[set][way].busy;
         end else begin
           victim = srrip_victim(set, age);
           needed |= victim < 0;
-          if (victim >= 0 && !(s_wb_ok && s_tracker_ok)) begin
-            if (strict || !model[set][victim].valid) begin
-              needed |= model[set][victim].valid && |model[set][victim].sector_dirty;
+          // outside strict mode any valid way that is not busy may be the victim
+          for (int w = 0; w < Cfg.Ways && victim >= 0; w++) begin
+            bit candidate;
+            bit evicts;
+            if (strict || directed || !model[set][victim].valid) begin
+              candidate = w == victim;
             end else begin
-              // outside strict mode any valid way that is not busy may be the victim
-              for (int w = 0; w < Cfg.Ways; w++) begin
-                needed |= !model[set][w].busy && |model[set][w].sector_dirty;
-              end
+              candidate = model[set][w].valid && !model[set][w].busy;
+            end
+            evicts = model[set][w].valid && model[set][w].sharers != '0 &&
+                live_job(model[set][w].line) < 0;
+            if (candidate) begin
+              needed |= !(s.wb_ok && s.tracker_ok) && model[set][w].valid &&
+                  |model[set][w].sector_dirty;
+              needed |= evicts && !s.evict_job_ok;
             end
           end
         end
       end
       expect_true(needed, {name, ": replay without a cause"});
       expect_true(
-          s_replay_op.seq == op.seq && s_replay_op.line == op.line && s_replay_op.src == SrcReplay,
+          s.replay_op.seq == op.seq && s.replay_op.line == op.line && s.replay_op.src == SrcReplay,
           {name, ": replay op"});
       expect_true(
-          !s_cmd_valid && !s_alloc_valid && !s_append_valid && s_credit == 0 &&
-                  !s_events.hit && !s_events.miss,
+          !s.cmd_valid && !s.alloc_valid && !s.append_valid && s.credit == 0 &&
+                      !s.events.hit && !s.events.miss && !s.job_valid && !s.mark_valid &&
+                      !s.update_valid,
           {name, ": replay only"});
-      replays.push_back('{op: s_replay_op, ready: cycle + $urandom_range(3, 12)});
+      replays.push_back('{op: s.replay_op, ready: cycle + $urandom_range(3, 12)});
       replays_seen++;
       return;
     end
 
     expect_true(!line_queued(op), {name, ": passed an older replay of its line"});
+    expect_true(s.update_valid && s.update_sm == op.req.sm, {name, ": monitor update"});
 
     if (index >= 0) begin
-      expect_true(s_append_valid && s_append.mshr == MaxMshrIdWidth'(index), {
+      expect_true(s.append_valid && s.append.mshr == MaxMshrIdWidth'(index), {
                   name, ": expected append"});
       expect_true(
-          s_append.store_data == store && (!store || s_append.data == op.req.data) &&
-                  s_append.target.tag == op.req.tag && s_append.target.sm == op.req.sm &&
-                  s_append.target.sector == sector && s_append.target.credit == op.credit,
+          s.append.store_data == write && (!write || s.append.data == op.req.data) &&
+                  s.append.target.tag == op.req.tag && s.append.target.sm == op.req.sm &&
+                  s.append.target.sector == sector && s.append.target.credit == op.credit &&
+                  s.append.target.kind == op.req.kind,
           {name, ": append fields"});
-      expect_true(s_events.miss && !s_events.hit && s_credit == 0, {name, ": append events"});
+      expect_true(
+          s.events.miss && !s.events.hit && s.credit == 0 && !s.cmd_valid &&
+                      !s.job_valid && !s.mark_valid,
+          {name, ": append events"});
+      if (way >= 0 && model[set][way].sharers == '0 && !model[set][way].inv_pending) begin
+        model[set][way].mode = mode_of(op.line);
+      end
       m_targets[index].push_back(op);
       m_count[index]++;
       appends_seen++;
@@ -543,93 +1226,107 @@ module tb_tagpipe;
     end
 
     if (way >= 0 && model[set][way].sector_valid[sector]) begin
-      data_cmd_e kind;
-      if (!store) kind = DataRead;
-      else if (op.req.mask == '0) kind = DataRespond;
-      else if (&op.req.mask) kind = DataWrite;
-      else kind = DataRmw;
-      expect_true(s_cmd_valid && s_cmd.cmd == kind, {name, ": expected hit command"});
-      expect_true(s_cmd.frame == frame(set, WayWidth'(way)
-                  ) && s_cmd.sector == sector && s_cmd.sm == op.req.sm &&
-                      s_cmd.rsp.tag == op.req.tag && s_cmd.rsp.kind == response_kind(
-                  op.req.kind
-                  ) && s_cmd.rsp.status == StatusOk && !s_cmd.rsp.tracked && !s_cmd.rsp.hint, {
-                  name, ": hit command fields"});
-      expect_true(!store || (s_cmd.mask == op.req.mask && s_cmd.data == op.req.data), {
-                  name, ": store data"});
-      expect_true(s_events.hit && !s_events.miss && s_credit == 6'(op.credit), {name, ": hit events"
-                  });
-      expect_true(!s_alloc_valid && !s_append_valid, {name, ": hit only"});
-      model[set][way].rrpv = 0;
-      if (store && op.req.mask != '0) model[set][way].sector_dirty[sector] = 1'b1;
+      check_access(op, way, name);
+      expect_true(s.events.hit && !s.events.miss, {name, ": hit events"});
       answered++;
       hits_seen++;
       return;
     end
 
-    expect_true(s_alloc_valid && alloc_index_matches(), {name, ": expected allocation"});
-    if (!s_alloc_valid) return;
+    expect_true(s.alloc_valid && alloc_index_matches(), {name, ": expected allocation"});
+    if (!s.alloc_valid) return;
     expect_true(
-        s_alloc.line == op.line && s_alloc.store_data == store &&
-                (!store || s_alloc.data == op.req.data) && s_alloc.target.tag == op.req.tag &&
-                s_alloc.target.sector == sector && s_alloc.target.credit == op.credit,
+        s.alloc.line == op.line && s.alloc.store_data == write &&
+                (!write || s.alloc.data == op.req.data) && s.alloc.target.tag == op.req.tag &&
+                s.alloc.target.sector == sector && s.alloc.target.credit == op.credit &&
+                s.alloc.target.kind == op.req.kind,
         {name, ": allocation fields"});
-    expect_true(s_events.miss && !s_events.hit && s_credit == 0, {name, ": miss events"});
-    index = int'(s_alloc_index);
+    expect_true(s.events.miss && !s.events.hit && s.credit == 0 && !s.mark_valid, {
+                name, ": miss events"});
+    expect_true(s.alloc.wait_own == (job >= 0) && (job < 0 || int'(s.alloc.wait_own_job) == job), {
+                name, ": wait for the own line"});
+    if (job >= 0) own_waits_seen++;
+    index = int'(s.alloc_index);
     if (way >= 0) begin
-      expect_true(
-          !s_alloc.new_frame && s_alloc.frame == frame(set, WayWidth'(way)
-          ) && s_alloc.fill_sectors == ~model[set][way].sector_valid && !s_alloc.victim_dirty, {
-          name, ": sector miss fields"});
-      expect_true(!s_cmd_valid, {name, ": no command on a sector miss"});
+      expect_true(!s.alloc.new_frame && s.alloc.frame == frame(set, way
+                  ) && s.alloc.fill_sectors == ~model[set][way].sector_valid &&
+                      !s.alloc.victim_dirty && !s.alloc.wait_victim,
+                  {name, ": sector miss fields"});
+      expect_true(!s.cmd_valid && !s.job_valid, {name, ": no command on a sector miss"});
+      if (model[set][way].sharers == '0 && !model[set][way].inv_pending) begin
+        model[set][way].mode = mode_of(op.line);
+      end
       model[set][way].busy = 1'b1;
       model[set][way].busy_marked = cycle;
       model[set][way].rrpv = 0;
       victim = way;
     end else begin
       int chosen;
+      int victim_job;
       bit dirty;
       victim = srrip_victim(set, age);
-      chosen = int'(s_alloc.frame[WayWidth-1:0]);
+      chosen = int'(s.alloc.frame[WayWidth-1:0]);
       expect_true(
-          s_alloc.new_frame && s_alloc.fill_sectors == '1 &&
-                  s_alloc.frame[MaxFrameWidth-1:WayWidth] == (MaxFrameWidth - WayWidth)'(set),
+          s.alloc.new_frame && s.alloc.fill_sectors == '1 &&
+                  s.alloc.frame[MaxFrameWidth-1:WayWidth] == (MaxFrameWidth - WayWidth)'(set),
           {name, ": new frame fields"});
       expect_true(!model[set][chosen].busy, {name, ": busy victim"});
       expect_true(victim >= 0, {name, ": allocation in a set whose ways are all busy"});
       if (victim < 0) return;
-      if (strict || !model[set][victim].valid) begin
+      if (strict || directed || !model[set][victim].valid) begin
         expect_true(chosen == victim, {name, ": victim differs from srrip"});
       end else begin
         expect_true(model[set][chosen].valid, {name, ": valid victim while a way is empty"});
       end
       dirty = model[set][chosen].valid && |model[set][chosen].sector_dirty;
-      expect_true(s_alloc.victim_dirty == dirty, {name, ": victim dirty"});
+      expect_true(s.alloc.victim_dirty == dirty, {name, ": victim dirty"});
       if (dirty) begin
         expect_true(
-            s_alloc.victim_line == model[set][chosen].line &&
-                    s_alloc.wb == MaxWbIdWidth'(s_wb_index),
+            s.alloc.victim_line == model[set][chosen].line &&
+                    s.alloc.wb == MaxWbIdWidth'(s.wb_index),
             {name, ": victim line"});
-        expect_true(s_cmd_valid && s_cmd.cmd == DataReadout && s_cmd.frame == frame(
-                    set, WayWidth'(chosen)
-                    ) && s_cmd.readout_sectors == model[set][chosen].sector_dirty &&
-                        s_cmd.wb == MaxWbIdWidth'(s_wb_index),
-                    {name, ": readout command"});
+        expect_true(s.cmd_valid && s.cmd.cmd == DataReadout && s.cmd.frame == frame(set, chosen
+                    ) && s.cmd.readout_sectors == model[set][chosen].sector_dirty &&
+                        s.cmd.wb == MaxWbIdWidth'(s.wb_index),
+                    $sformatf(
+                    "%s: readout command %p, dirty %b", name, s.cmd, model[set][chosen].sector_dirty
+                    ));
+        tracker_add(model[set][chosen].line, longint'($urandom_range(5, 60)));
         evictions_seen++;
       end else begin
-        expect_true(!s_cmd_valid, {name, ": no command on a clean victim"});
+        expect_true(!s.cmd_valid, {name, ": no command on a clean victim"});
       end
-      if (!model[set][chosen].valid) age = 0;
-      else age = 3 - model[set][chosen].rrpv;
-      for (int w = 0; w < Cfg.Ways; w++) begin
-        model[set][w].rrpv = (model[set][w].rrpv + age > 3) ? 2'd3 : 2'(model[set][w].rrpv + age);
+
+      // sharers of the victim go into a job of its line
+      victim_job = model[set][chosen].valid ? live_job(model[set][chosen].line) : -1;
+      if (victim_job >= 0) begin
+        expect_job(name, 1'b0, victim_job, model[set][chosen].line, 1'b0,
+                   model[set][chosen].sharers, 1'b0, 1'b0);
+        expect_true(s.alloc.wait_victim && int'(s.alloc.wait_victim_job) == victim_job, {
+                    name, ": wait for the victim job"});
+        evict_merges_seen++;
+      end else if (model[set][chosen].valid && model[set][chosen].sharers != '0) begin
+        expect_true(s.evict_job_ok, {name, ": eviction job without an offer"});
+        expect_job(name, 1'b1, int'(s.job_index), model[set][chosen].line, 1'b0,
+                   model[set][chosen].sharers, 1'b0, 1'b0);
+        expect_true(s.alloc.wait_victim && s.alloc.wait_victim_job == JobIdWidth'(s.job_index), {
+                    name, ": wait for the eviction job"});
+        job_create(int'(s.job_index), model[set][chosen].line, set, 1'b0, 0, name);
+        evict_jobs_seen++;
+      end else begin
+        expect_true(!s.job_valid && !s.alloc.wait_victim, {name, ": job for an unshared victim"});
       end
+
+      age_set(set, chosen);
       model[set][chosen] = '{
           valid: 1'b1,
           busy: 1'b1,
           line: op.line,
           sector_valid: '0,
           sector_dirty: '0,
+          sharers: '0,
+          inv_pending: 1'b0,
+          mode: mode_of(op.line),
           rrpv: 2'd2,
           busy_cleared: 0,
           busy_marked: cycle
@@ -642,8 +1339,12 @@ module tb_tagpipe;
     m_line[index] = op.line;
     m_set[index] = set;
     m_way[index] = WayWidth'(victim);
-    m_fill[index] = s_alloc.fill_sectors;
+    m_fill[index] = s.alloc.fill_sectors;
     m_fill_time[index] = cycle + $urandom_range(4, 40);
+    m_wait_victim[index] = s.alloc.wait_victim;
+    m_wait_victim_job[index] = int'(s.alloc.wait_victim_job);
+    m_wait_own[index] = s.alloc.wait_own;
+    m_wait_own_job[index] = int'(s.alloc.wait_own_job);
     m_targets[index].delete();
     m_targets[index].push_back(op);
     m_count[index] = 1;
@@ -651,56 +1352,72 @@ module tb_tagpipe;
   endtask
 
   function automatic bit alloc_index_matches();
-    return s_alloc_ok && !m_valid[s_alloc_index];
+    return s.alloc_ok && !m_valid[s.alloc_index];
   endfunction
 
   task automatic check_mshr_op(op_t op);
     int index;
     int way;
     logic [SetWidth-1:0] set;
-    logic [SectorIdxWidth-1:0] sector;
     string name;
     index = int'(op.mshr);
-    set = m_set[index];
-    way = m_way[index];
-    sector = op.req.addr[LineOffsetWidth-1:ByteIdxWidth];
+    set   = m_set[index];
+    way   = m_way[index];
     $sformat(name, "mshr %0d op %s", index, op.op_type.name());
-    expect_true(!s_retire && !s_replay_valid && !s_alloc_valid && !s_append_valid, {
-                name, ": ingress outputs"});
-    expect_true(s_free_valid == op.last && (!op.last || s_free_index == MshrIdWidth'(index)), {
+    expect_true(
+        !s.retire && !s.replay_valid && !s.alloc_valid && !s.append_valid && !s.update_valid, {
+        name, ": ingress outputs"});
+    expect_true(s.free_valid == op.last && (!op.last || s.free_index == MshrIdWidth'(index)), {
                 name, ": free"});
-    expect_true(!s_events.hit && !s_events.miss, {name, ": events"});
+    expect_true(!s.events.hit && !s.events.miss, {name, ": events"});
     if (op.op_type == OpFillDone) begin
-      expect_true(s_filldone_valid && s_filldone_index == MshrIdWidth'(index), {name, ": fill-done"
+      logic [SectorBits-1:0] expected;
+      logic [Cfg.NumSm-1:0] tracked_sms;
+      int credits;
+      expected = op.req.data;
+      tracked_sms = '0;
+      credits = 0;
+      for (int slot = 0; slot < Descriptors; slot++) begin
+        fill_target_t descriptor;
+        bit served;
+        descriptor = op.req.data[slot*FillTargetWidth+:FillTargetWidth];
+        served = descriptor.valid && descriptor.kind == ReqRead && !descriptor.system && !op.error;
+        descriptor.tracked = served && model[set][way].mode == ModeInclusive &&
+            !model[set][way].inv_pending;
+        descriptor.hint = served && model[set][way].mode == ModeExclusive;
+        if (descriptor.tracked) begin
+          tracked_sms |= sm_bit(descriptor.sm);
+          tracked_descriptors++;
+        end
+        if (descriptor.hint) hinted_descriptors++;
+        if (descriptor.valid && descriptor.credit) credits++;
+        expected[slot*FillTargetWidth+:FillTargetWidth] = descriptor;
+      end
+      expect_true(s.filldone_valid && s.filldone_index == MshrIdWidth'(index), {name, ": fill-done"
                   });
-      expect_true(s_cmd_valid && s_cmd.cmd == DataFillDone && s_cmd.frame == frame(set, way
-                  ) && s_cmd.data == op.req.data &&
-                      s_cmd.rsp.status == (op.error ? StatusBusError : StatusOk),
+      expect_true(s.cmd_valid && s.cmd.cmd == DataFillDone && s.cmd.frame == frame(set, way
+                  ) && s.cmd.rsp.status == (op.error ? StatusBusError : StatusOk) &&
+                      s.cmd.rsp.kind == RspReadData && s.cmd.rsp.epoch == s.epoch && !s.cmd.hold,
                   {name, ": fill-done command"});
-      expect_true(s_credit == 0, {name, ": credit"});
+      expect_true(s.cmd.data == expected, {name, ": fill-done descriptors"});
+      expect_true(live_job(op.line) < 0, {name, ": fill-done with a live job"});
+      expect_true(!s.job_valid && !s.mark_valid, {name, ": fill-done side effects"});
+      expect_true(s.credit == (op.error ? 6'(credits) : 6'd0), {name, ": credit"});
       answered += descriptor_count(op.req.data);
       if (op.error) begin
         fill_errors_seen++;
-        if (m_new[index]) model[set][way].valid = 1'b0;
+        if (model[set][way].sector_valid == '0 && model[set][way].sharers == '0 &&
+            !model[set][way].inv_pending) begin
+          model[set][way].valid = 1'b0;
+          model[set][way].busy_cleared = cycle;
+        end
       end else begin
         model[set][way].sector_valid |= op.fill_sectors;
+        model[set][way].sharers |= tracked_sms;
       end
     end else begin
-      data_cmd_e kind;
-      bit store;
-      store = op.req.kind == ReqWrite;
-      if (!store) kind = DataRead;
-      else if (op.req.mask == '0) kind = DataRespond;
-      else if (&op.req.mask) kind = DataWrite;
-      else kind = DataRmw;
-      expect_true(!s_filldone_valid, {name, ": fill-done on a target"});
-      expect_true(s_cmd_valid && s_cmd.cmd == kind && s_cmd.frame == frame(set, way
-                  ) && s_cmd.sector == sector && s_cmd.rsp.tag == op.req.tag &&
-                      (!store || s_cmd.data == op.req.data),
-                  {name, ": target command"});
-      expect_true(s_credit == 6'(op.credit), {name, ": target credit"});
-      model[set][way].rrpv = 0;
-      if (store && op.req.mask != '0) model[set][way].sector_dirty[sector] = 1'b1;
+      expect_true(!s.filldone_valid, {name, ": fill-done on a target"});
+      check_access(op, way, name);
       answered++;
     end
     if (op.last) begin
@@ -709,64 +1426,126 @@ module tb_tagpipe;
     end
   endtask
 
+  // a job-done op has no outputs, only its effect on inv pending
+  task automatic check_jobdone(op_t op);
+    logic [SetWidth-1:0] set;
+    int way;
+    set = op.set[SetWidth-1:0];
+    way = find_way(set, op.line);
+    expect_true(
+        !s.retire && !s.replay_valid && !s.alloc_valid && !s.append_valid &&
+                    !s.cmd_valid && !s.job_valid && !s.filldone_valid && !s.free_valid &&
+                    s.credit == 0 && !s.mark_valid && !s.update_valid && s.events == '0,
+        $sformatf("job-done op line %0h: outputs", op.line));
+    if (way >= 0 && model[set][way].inv_pending) begin
+      if (live_job(op.line) < 0) begin
+        model[set][way].inv_pending = 1'b0;
+        jobdone_cleared++;
+      end else begin
+        jobdone_kept++;
+      end
+    end
+  endtask
+
   // one cycle of the testbench, after the edge that the samples describe
   task automatic step();
-    bit completed;
     bit replay_left;
-    completed   = 1'b0;
     replay_left = 1'b0;
 
     // a replayed op that is not sent back again releases the queue a cycle later
-    expect_true(s_unblock == unblock_expected, "unblock pulse");
+    expect_true(s.unblock == unblock_expected, "unblock pulse");
 
-    if (s_retire || s_filldone_valid || (inflight.size() > 0 && inflight[0].op.op_type == OpTarget &&
-                                         s_cmd_valid)) begin
+    if (mirror_t3_valid && s.advance) begin
       flight_t flight;
       if (inflight.size() == 0) begin
         fail("an op left T3 that was never accepted");
       end else begin
         flight = inflight.pop_front();
-        if (flight.op.src == SrcMshr) check_mshr_op(flight.op);
-        else check_request(flight);
-        completed   = 1'b1;
-        replay_left = flight.op.src == SrcReplay && !s_replay_valid;
+        expect_true(flight.op.line == mirror_t3_line, "stage mirror out of step");
+        unique case (flight.op.op_type)
+          OpRequest: check_request(flight);
+          OpJobDone: check_jobdone(flight.op);
+          default:   check_mshr_op(flight.op);
+        endcase
+        replay_left = flight.op.op_type == OpRequest && flight.op.src == SrcReplay &&
+            !s.replay_valid;
+        if (flight.op.op_type == OpFillDone) last_filldone = s;
+        left = s;
+        left_op = flight.op;
+        left_count++;
+        last_left_set   = flight.op.set[SetWidth-1:0];
+        last_left_known = 1'b1;
       end
-    end
-    if (!completed) begin
+    end else begin
       expect_true(
-          !s_cmd_valid && !s_alloc_valid && !s_append_valid && !s_replay_valid &&
-                  !s_free_valid && s_credit == 0 && !s_events.hit && !s_events.miss,
+          !s.cmd_valid && !s.alloc_valid && !s.append_valid && !s.replay_valid &&
+                  !s.free_valid && !s.retire && s.credit == 0 && !s.job_valid &&
+                  !s.mark_valid && !s.update_valid && s.events == '0,
           "output without an op leaving T3");
     end
     unblock_expected = replay_left;
-    credits_back += int'(s_credit);
+    credits_back += int'(s.credit);
+    if (s.mark_valid) filter[filter_slot(s.mark_line)] = 1'b1;
 
-    if (s_filldone_valid) inject_targets(int'(s_filldone_index));
-    if (s_free_valid) begin
-      m_valid[s_free_index] = 1'b0;
-      m_count[s_free_index] = 0;
+    // stage mirror for the region monitor stand-in
+    expect_true(s.lookup_valid == (s.issue_fire || s.inject_fire || s.jobdone_fire),
+                "monitor lookup without an accepted op");
+    if (s.advance) begin
+      mirror_t3_valid = mirror_t2_valid && s.t2_move;
+      if (s.t2_move) mirror_t3_line = mirror_t2_line;
+    end
+    if (s.t2_move) mirror_t2_valid = s.lookup_valid;
+    if (s.lookup_valid) mirror_t2_line = s.lookup_line;
+
+    if (s.filldone_valid) inject_targets(int'(s.filldone_index));
+    if (s.free_valid) begin
+      m_valid[s.free_index] = 1'b0;
+      m_count[s.free_index] = 0;
     end
 
-    if (s_inject_fire) begin
-      inflight.push_back('{op: s_inject_op, accepted: cycle});
+    if (s.inject_fire) begin
+      expect_true(s.lookup_line == s.inject_op.line, "monitor lookup line");
+      inflight.push_back('{op: s.inject_op, accepted: cycle});
       void'(inject_queue.pop_front());
     end
-    if (s_issue_fire) begin
-      inflight.push_back('{op: s_issue_op, accepted: cycle});
-      if (s_issue_op.src == SrcReplay) begin
-        gone.push_back('{line: s_issue_op.line, seq: s_issue_op.seq, removed: cycle});
+    if (s.jobdone_fire) begin
+      expect_true(!s.inject_fire && s.lookup_line == s.jobdone_op.line, "job-done op accepted");
+      inflight.push_back('{op: s.jobdone_op, accepted: cycle});
+      void'(jobdone_queue.pop_front());
+    end
+    if (s.issue_fire) begin
+      expect_true(!s.inject_fire && !s.jobdone_fire && s.lookup_line == s.issue_op.line,
+                  "ingress op accepted");
+      inflight.push_back('{op: s.issue_op, accepted: cycle});
+      if (s.issue_op.src == SrcReplay) begin
+        gone.push_back('{line: s.issue_op.line, seq: s.issue_op.seq, removed: cycle});
         void'(replays.pop_front());
       end else begin
         issued++;
-        if (s_issue_op.credit) credits_taken++;
+        if (s.issue_op.credit) credits_taken++;
         next_seq++;
-        ops_left--;
+        if (directed) void'(directed_queue.pop_front());
+        else ops_left--;
       end
     end
     while (gone.size() > 0 && gone[0].removed + StallLimit < cycle) void'(gone.pop_front());
 
+    jobs_advance();
+    for (int i = 0; i < TrackerSlots; i++) begin
+      if (t_valid[i] && t_expire[i] <= cycle) begin
+        t_valid[i] = 1'b0;
+        tracker_gone.push_back('{line: t_line[i], removed: cycle});
+      end
+    end
+    while (tracker_gone.size() > 0 && tracker_gone[0].removed + StallLimit < cycle) begin
+      void'(tracker_gone.pop_front());
+    end
+
     for (int i = 0; i < Cfg.Mshrs; i++) begin
-      if (m_valid[i] && !m_closed[i] && m_fill_time[i] <= cycle) start_fill(i);
+      if (m_valid[i] && !m_closed[i] && m_fill_time[i] <= cycle && !m_wait_victim[i] &&
+          !m_wait_own[i] && !fills_paused) begin
+        start_fill(i);
+      end
     end
   endtask
 
@@ -775,8 +1554,11 @@ module tb_tagpipe;
     int free_count;
     int ingress_in_flight;
     bit quiet;
+    bit calm;
     int first_free;
+    int credits_in_use;
 
+    calm = strict || directed;
     free_count = 0;
     first_free = 0;
     for (int i = Cfg.Mshrs - 1; i >= 0; i--) begin
@@ -786,15 +1568,15 @@ module tb_tagpipe;
       end
     end
     alloc_index <= MshrIdWidth'(first_free);
-    alloc_ok <= free_count >= 2 && (strict || $urandom_range(9) != 0);
-    pool_ok <= strict || $urandom_range(9) != 0;
+    alloc_ok <= free_count >= 2 && (calm || $urandom_range(9) != 0);
+    pool_ok <= calm || $urandom_range(9) != 0;
     pool_index <= PoolIdWidth'($urandom);
-    wb_ok <= strict || $urandom_range(7) != 0;
+    wb_ok <= calm || $urandom_range(7) != 0;
     wb_index <= WbIdWidth'($urandom);
-    tracker_ok <= strict || $urandom_range(7) != 0;
+    tracker_ok <= tracker_free() >= 2 && (calm || $urandom_range(7) != 0);
     tracker_index <= TrackerIdWidth'($urandom);
     cmd_almost_full <= $urandom_range(7) == 0;
-    low_budget <= !strict && $urandom_range(1);
+    low_budget <= !calm && $urandom_range(1);
     replay_waiting <= replays.size() > 0;
     for (int i = 0; i < Cfg.ReplayDepth; i++) begin
       replay_entry_valid[i] <= i < replays.size();
@@ -802,12 +1584,36 @@ module tb_tagpipe;
       replay_entry_seq[i]   <= i < replays.size() ? replays[i].op.seq : '0;
     end
 
-    quiet = strict && inflight.size() > 0;
-    ingress_in_flight = 0;
-    foreach (inflight[i]) if (inflight[i].op.src != SrcMshr) ingress_in_flight++;
+    // job offers, sized so that a store always finds a free job
+    job_ok <= free_job() >= 0;
+    job_index <= JobIndexWidth'(free_job() < 0 ? 0 : free_job());
+    evict_job_ok <= free_job() >= 0 && eviction_jobs() < int'(Cfg.EvictJobs) &&
+        (directed ? evict_knob : strict || $urandom_range(
+        7
+    ) != 0);
+    held_index <= HeldIndexWidth'($urandom);
+    read_hold_ok <= directed ? read_hold_knob : strict || $urandom_range(7) != 0;
 
-    if (!(inject_valid && !s_inject_fire)) begin
-      if (inject_queue.size() > 0 && !quiet && !(strict && issue_valid && !s_issue_fire)) begin
+    // region modes, epoch and filter
+    if (!calm) begin
+      if (cycle % EpochPeriod == 0) epoch_now++;
+      if (cycle % FilterPeriod == 0) begin
+        for (int i = 0; i < FilterSlots; i++) filter[i] = 1'b0;
+      end
+      if ($urandom_range(199) == 0) begin
+        region_mode[$urandom_range(RegionSlots-1)] = line_mode_e'($urandom_range(1));
+      end
+    end
+    epoch <= epoch_now;
+    share_mode <= mirror_t3_valid ? mode_of(mirror_t3_line) : line_mode_e'($urandom_range(1));
+
+    quiet = calm && inflight.size() > 0 && !burst;
+    ingress_in_flight = 0;
+    foreach (inflight[i]) if (inflight[i].op.op_type == OpRequest) ingress_in_flight++;
+    credits_in_use = credits_taken - credits_back - credits_released;
+
+    if (!(inject_valid && !s.inject_fire)) begin
+      if (inject_queue.size() > 0 && !quiet && !(calm && issue_valid && !s.issue_fire)) begin
         inject_valid <= 1'b1;
         inject_op <= inject_queue[0];
       end else begin
@@ -815,52 +1621,121 @@ module tb_tagpipe;
       end
     end
 
-    if (!(issue_valid && !s_issue_fire)) begin
+    if (!(jobdone_valid && !s.jobdone_fire)) begin
+      if (jobdone_queue.size() > 0 && !quiet && !(calm && (inject_queue.size() > 0 ||
+                                                           (issue_valid && !s.issue_fire)))) begin
+        jobdone_valid <= 1'b1;
+        jobdone_op <= jobdone_queue[0];
+      end else begin
+        jobdone_valid <= 1'b0;
+      end
+    end
+
+    if (!(issue_valid && !s.issue_fire)) begin
       issue_valid <= 1'b0;
-      if (!quiet && !(strict && inject_queue.size() > 0)) begin
+      if (!quiet && !(calm && (inject_queue.size() > 0 || jobdone_queue.size() > 0))) begin
         if (replays.size() > 0 && replays[0].ready <= cycle) begin
           issue_valid <= 1'b1;
           issue_op <= replays[0].op;
+        end else if (directed) begin
+          if (directed_queue.size() > 0 && replays.size() == 0) begin
+            op_t op;
+            op = directed_queue[0];
+            op.seq = next_seq;
+            issue_valid <= 1'b1;
+            issue_op <= op;
+          end
         end else if (ops_left > 0 && replays.size() + ingress_in_flight < Cfg.ReplayDepth &&
                      $urandom_range(
                 3
             ) != 0) begin
-          issue_valid <= 1'b1;
-          issue_op <= make_request();
+          op_t op;
+          op = make_request();
+          op.seq = next_seq;
+          // stores and atomics wait for an issue credit, as at the ingress
+          if (!op.credit || credits_in_use < int'(Cfg.IssueCredits)) begin
+            issue_valid <= 1'b1;
+            issue_op <= op;
+          end
         end
       end
     end
   endtask
 
   task automatic sample ();
-    s_issue_fire = issue_valid && issue_ready;
-    s_inject_fire = inject_valid && inject_ready;
-    s_issue_op = issue_op;
-    s_inject_op = inject_op;
-    s_replay_valid = replay_valid;
-    s_replay_op = replay_op;
-    s_retire = retire;
-    s_unblock = unblock;
-    s_credit = credit_return;
-    s_alloc_valid = alloc_valid;
-    s_alloc = alloc;
-    s_append_valid = append_valid;
-    s_append = append;
-    s_filldone_valid = filldone_valid;
-    s_filldone_index = filldone_index;
-    s_free_valid = free_valid;
-    s_free_index = free_index;
-    s_cmd_valid = cmd_valid;
-    s_cmd = cmd;
-    s_events = events;
-    s_alloc_ok = alloc_ok;
-    s_alloc_index = alloc_index;
-    s_pool_ok = pool_ok;
-    s_wb_ok = wb_ok;
-    s_wb_index = wb_index;
-    s_tracker_ok = tracker_ok;
-    s_replay_waiting = replay_waiting;
+    s.issue_fire = issue_valid && issue_ready;
+    s.inject_fire = inject_valid && inject_ready;
+    s.jobdone_fire = jobdone_valid && jobdone_ready;
+    s.issue_op = issue_op;
+    s.inject_op = inject_op;
+    s.jobdone_op = jobdone_op;
+    s.replay_valid = replay_valid;
+    s.replay_op = replay_op;
+    s.retire = retire;
+    s.unblock = unblock;
+    s.credit = credit_return;
+    s.alloc_valid = alloc_valid;
+    s.alloc = alloc;
+    s.append_valid = append_valid;
+    s.append = append;
+    s.filldone_valid = filldone_valid;
+    s.filldone_index = filldone_index;
+    s.free_valid = free_valid;
+    s.free_index = free_index;
+    s.cmd_valid = cmd_valid;
+    s.cmd = cmd;
+    s.events = events;
+    s.job_valid = job_valid;
+    s.job_cmd = job_cmd;
+    s.lookup_valid = share_lookup_valid;
+    s.lookup_line = share_lookup_line;
+    s.t2_move = share_t2_move;
+    s.advance = share_advance;
+    s.share_mode = share_mode;
+    s.update_valid = share_update_valid;
+    s.update_sm = share_update_sm;
+    s.mark_valid = mark_valid;
+    s.mark_line = mark_line;
+    s.check_line = check_line;
+    s.check_epoch = check_epoch;
+    s.check_drop = check_drop;
+    s.epoch = epoch;
+    s.alloc_ok = alloc_ok;
+    s.alloc_index = alloc_index;
+    s.pool_ok = pool_ok;
+    s.wb_ok = wb_ok;
+    s.wb_index = wb_index;
+    s.tracker_ok = tracker_ok;
+    s.replay_waiting = replay_waiting;
+    s.job_ok = job_ok;
+    s.job_index = job_index;
+    s.evict_job_ok = evict_job_ok;
+    s.held_index = held_index;
+    s.read_hold_ok = read_hold_ok;
   endtask
+
+  task automatic cycle_once();
+    @(negedge clk);
+    sample ();
+    @(posedge clk);
+    #1;
+    cycle++;
+    step();
+    drive();
+  endtask
+
+  function automatic int busy_mshrs();
+    int count;
+    count = 0;
+    for (int i = 0; i < Cfg.Mshrs; i++) if (m_valid[i]) count++;
+    return count;
+  endfunction
+
+  function automatic bit pipeline_busy();
+    return inflight.size() > 0 || replays.size() > 0 || inject_queue.size() > 0 ||
+        jobdone_queue.size() > 0 || issue_valid || inject_valid || jobdone_valid ||
+        directed_queue.size() > 0;
+  endfunction
 
   task automatic run_phase(bit strict_mode, int count);
     longint last_progress;
@@ -869,15 +1744,8 @@ module tb_tagpipe;
     ops_left = count;
     last_progress = cycle;
     last_answered = answered;
-    while (ops_left > 0 || inflight.size() > 0 || replays.size() > 0 || inject_queue.size() > 0 ||
-           issue_valid || inject_valid || busy_mshrs() > 0) begin
-      @(negedge clk);
-      sample ();
-      @(posedge clk);
-      #1;
-      cycle++;
-      step();
-      drive();
+    while (ops_left > 0 || pipeline_busy() || busy_mshrs() > 0 || jobs_busy()) begin
+      cycle_once();
       if (answered != last_answered) begin
         last_answered = answered;
         last_progress = cycle;
@@ -902,39 +1770,489 @@ module tb_tagpipe;
     logic [1:0]           rrpv;
   } ram_way_t;
 
-  task automatic preload();
+  task automatic write_tag_ram(logic [SetWidth-1:0] set);
     ram_way_t [Cfg.Ways-1:0] word;
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      word[w] = '0;
+      word[w].tag = TagWidth'(line_tag(Cfg, model[set][w].line));
+      word[w].valid = model[set][w].valid;
+      word[w].busy = model[set][w].busy;
+      word[w].inv_pending = model[set][w].inv_pending;
+      word[w].mode = model[set][w].mode;
+      word[w].sector_valid = model[set][w].sector_valid;
+      word[w].sector_dirty = model[set][w].sector_dirty;
+      word[w].sharers = model[set][w].sharers;
+      word[w].rrpv = model[set][w].rrpv;
+    end
+    dut.u_tag_ram.gen_array.memory[set] = word;
+  endtask
+
+  task automatic preload();
     logic [SetWidth-1:0] set;
     for (int s = 1; s < TestSets; s++) begin
       set = test_sets[s];
       for (int w = 0; w < Cfg.Ways; w++) begin
-        word[w] = '0;
         model[set][w].valid = w < Cfg.Ways - 2;
         model[set][w].busy = 1'b0;
         model[set][w].line = lines[s][w];
         model[set][w].sector_valid = Sectors'($urandom);
         model[set][w].sector_dirty = Sectors'($urandom) & model[set][w].sector_valid;
+        model[set][w].sharers = $urandom_range(1) ? Cfg.NumSm'($urandom) : '0;
+        model[set][w].inv_pending = 1'b0;
+        model[set][w].mode = model[set][w].sharers == '0 ? mode_of(lines[s][w]) : ModeInclusive;
         model[set][w].rrpv = 2'($urandom);
         if (!model[set][w].valid) begin
           model[set][w].sector_valid = '0;
           model[set][w].sector_dirty = '0;
+          model[set][w].sharers = '0;
         end
-        word[w].tag = TagWidth'(line_tag(Cfg, lines[s][w]));
-        word[w].valid = model[set][w].valid;
-        word[w].sector_valid = model[set][w].sector_valid;
-        word[w].sector_dirty = model[set][w].sector_dirty;
-        word[w].rrpv = model[set][w].rrpv;
       end
-      dut.u_tag_ram.gen_array.memory[set] = word;
+      write_tag_ram(set);
     end
   endtask
 
-  function automatic int busy_mshrs();
-    int count;
-    count = 0;
-    for (int i = 0; i < Cfg.Mshrs; i++) if (m_valid[i]) count++;
-    return count;
+  // directed checks, one op at a time, with jobs finished by hand
+  task automatic settle();
+    int waited;
+    waited = 0;
+    while ((pipeline_busy() || busy_mshrs() > 0) && waited < StallLimit) begin
+      cycle_once();
+      waited++;
+    end
+    repeat (8) cycle_once();
+    expect_true(!pipeline_busy() && busy_mshrs() == 0, "directed: did not settle");
+  endtask
+
+  task automatic wait_leave(logic [ReqTagWidth-1:0] tag, output sample_t result);
+    int seen;
+    int waited;
+    seen   = left_count;
+    waited = 0;
+    while (waited < StallLimit) begin
+      cycle_once();
+      waited++;
+      if (left_count != seen && left_op.op_type == OpRequest && left_op.req.tag == tag) begin
+        result = left;
+        return;
+      end
+      seen = left_count;
+    end
+    fail($sformatf("directed: tag %0h never left T3", tag));
+    result = left;
+  endtask
+
+  task automatic run_op(op_t op, output sample_t result);
+    directed_queue.push_back(op);
+    wait_leave(op.req.tag, result);
+  endtask
+
+  // two ops issued back to back, so the second is in T3 while the first is in T4
+  task automatic run_pair(op_t first, op_t second, output sample_t first_result,
+                          output sample_t second_result);
+    int seen;
+    int waited;
+    directed_queue.push_back(first);
+    directed_queue.push_back(second);
+    burst = 1'b1;
+    seen = left_count;
+    waited = 0;
+    first_result = left;
+    second_result = left;
+    while (waited < StallLimit) begin
+      cycle_once();
+      waited++;
+      if (directed_queue.size() == 0) burst = 1'b0;
+      if (left_count != seen && left_op.op_type == OpRequest) begin
+        if (left_op.req.tag == first.req.tag) begin
+          first_result = left;
+          expect_true(inflight.size() > 0 && inflight[0].op.req.tag == second.req.tag,
+                      "directed: pair not back to back");
+        end
+        if (left_op.req.tag == second.req.tag) begin
+          second_result = left;
+          burst = 1'b0;
+          return;
+        end
+      end
+      seen = left_count;
+    end
+    burst = 1'b0;
+    fail($sformatf("directed: pair %0h %0h never left T3", first.req.tag, second.req.tag));
+  endtask
+
+  task automatic clear_filter();
+    for (int i = 0; i < FilterSlots; i++) filter[i] = 1'b0;
+  endtask
+
+  task automatic load_way(logic [SetWidth-1:0] set, int way, logic [LineAddrWidth-1:0] line,
+                          line_mode_e mode, logic [Sectors-1:0] sector_valid,
+                          logic [Sectors-1:0] sector_dirty, logic [Cfg.NumSm-1:0] sharers,
+                          logic [1:0] rrpv);
+    model[set][way] = '{
+        valid: 1'b1,
+        busy: 1'b0,
+        line: line,
+        sector_valid: sector_valid,
+        sector_dirty: sector_dirty,
+        sharers: sharers,
+        inv_pending: 1'b0,
+        mode: mode,
+        rrpv: rrpv,
+        busy_cleared: 0,
+        busy_marked: 0
+    };
+  endtask
+
+  function automatic logic [Cfg.NumSm-1:0] sms(int first, int second = -1);
+    logic [Cfg.NumSm-1:0] vector;
+    vector = sm_bit(SmIdWidth'(first));
+    if (second >= 0) vector |= sm_bit(SmIdWidth'(second));
+    return vector;
   endfunction
+
+  task automatic expect_held_store(sample_t r, string name, bit create,
+                                   logic [LineAddrWidth-1:0] line, logic [Cfg.NumSm-1:0] others);
+    expect_true(
+        r.job_valid && r.job_cmd.create == create && r.job_cmd.store &&
+                    r.job_cmd.hold && !r.job_cmd.hold_read && r.job_cmd.line == line &&
+                    r.job_cmd.sms == MaxSm'(others) && r.cmd_valid && r.cmd.hold &&
+                    r.cmd.held == MaxHeldIdWidth'(r.held_index) && r.credit == 0 &&
+                    (!create || r.job_cmd.index == JobIdWidth'(r.job_index)),
+        $sformatf("directed %s: job %p", name, r.job_cmd));
+  endtask
+
+  task automatic expect_dropped(sample_t r, string name);
+    expect_true(
+        r.cmd_valid && r.cmd.cmd == DataRespond && r.cmd.rsp.kind == RspVictimAck &&
+                    r.events.victim_dropped && !r.events.victim_kept,
+        {"directed: victim fill not dropped: ", name});
+  endtask
+
+  task automatic expect_kept(sample_t r, string name, logic [SetWidth-1:0] set, int way,
+                             int sector);
+    expect_true(r.cmd_valid && r.cmd.cmd == DataWrite && r.cmd.mask == '1 && r.cmd.frame == frame(
+                set, way
+                ) && r.cmd.sector == SectorIdxWidth'(sector) && r.cmd.rsp.kind == RspVictimAck &&
+                    r.cmd.rsp.status == StatusOk && r.events.victim_kept &&
+                    !r.events.victim_dropped,
+                {"directed: victim fill not kept: ", name});
+  endtask
+
+  task automatic expect_read(sample_t r, string name, logic [SetWidth-1:0] set, int way,
+                             bit tracked, bit hint);
+    expect_true(r.cmd_valid && r.cmd.cmd == DataRead && r.cmd.frame == frame(set, way
+                ) && r.cmd.rsp.tracked == tracked && r.cmd.rsp.hint == hint &&
+                    (!hint || r.cmd.rsp.epoch == epoch_now),
+                $sformatf("directed %s: read %p", name, r.cmd));
+  endtask
+
+  task automatic directed_phase();
+    sample_t r;
+    sample_t r2;
+    fill_target_t descriptor;
+    op_t op;
+    logic [SetWidth-1:0] d0;
+    logic [SetWidth-1:0] d1;
+    logic [SetWidth-1:0] d2;
+    logic [LineAddrWidth-1:0] a, b, c, e, f, g, h, m, v, n, p, q;
+    int job;
+    int job_v;
+
+    directed = 1'b1;
+    jobs_auto = 1'b0;
+    read_hold_knob = 1'b1;
+    evict_knob = 1'b1;
+    epoch_now = 48'd10;
+    clear_filter();
+    d0 = dir_sets[0];
+    d1 = dir_sets[1];
+    d2 = dir_sets[2];
+    a = dir_lines[0][0];
+    b = dir_lines[0][1];
+    c = dir_lines[0][2];
+    e = dir_lines[0][3];
+    f = dir_lines[0][4];
+    g = dir_lines[0][5];
+    h = dir_lines[0][6];
+    dir_mode[0][3] = ModeExclusive;
+    load_way(d0, 0, a, ModeInclusive, 4'hf, 4'h0, '0, 2'd0);
+    load_way(d0, 1, b, ModeInclusive, 4'hf, 4'h0, sms(4, 6), 2'd0);
+    load_way(d0, 2, c, ModeInclusive, 4'b0111, 4'h0, sms(1), 2'd0);
+    load_way(d0, 3, e, ModeExclusive, 4'b0011, 4'b0010, '0, 2'd0);
+    load_way(d0, 4, f, ModeInclusive, 4'b0001, 4'h0, '0, 2'd0);
+    load_way(d0, 5, g, ModeInclusive, 4'hf, 4'h0, '0, 2'd0);
+    write_tag_ram(d0);
+    settle();
+
+    // tracked read adds a sharer, and a store by another sm invalidates it
+    run_op(directed_op(ReqRead, 2, a, 0, d0), r);
+    expect_read(r, "tracked read", d0, 0, 1'b1, 1'b0);
+    expect_true(!r.job_valid, "directed: tracked read made a job command");
+    // a read right behind it sees the new job, needs a read slot and is then held
+    read_hold_knob = 1'b0;
+    op = directed_op(ReqRead, 7, a, 1, d0);
+    run_pair(directed_op(ReqWrite, 5, a, 0, d0), op, r, r2);
+    expect_held_store(r, "store by another sm", 1'b1, a, sms(2));
+    expect_true(r.cmd.cmd == DataWrite && r.mark_valid && r.mark_line == a,
+                "directed: store command and filter mark");
+    job = int'(r.job_cmd.index);
+    expect_true(r2.replay_valid && !r2.cmd_valid && !r2.job_valid,
+                "directed: read without a read slot not replayed");
+    read_hold_knob = 1'b1;
+    wait_leave(op.req.tag, r);
+    expect_read(r, "held read", d0, 0, 1'b0, 1'b0);
+    expect_true(
+        r.job_valid && !r.job_cmd.create && int'(r.job_cmd.index) == job &&
+                    r.job_cmd.sms == '0 && r.job_cmd.hold && r.job_cmd.hold_read &&
+                    r.cmd.hold,
+        "directed: read of a line with a live job not held");
+    job_finish(job, 1'b1);
+    settle();
+
+    // a store by a sharer keeps itself and drops only the others
+    op = directed_op(ReqWrite, 4, b, 2, d0);
+    op.req.mask = 32'h0000_ffff;
+    run_op(op, r);
+    expect_held_store(r, "store by a sharer", 1'b1, b, sms(6));
+    expect_true(r.cmd.cmd == DataRmw, "directed: masked store command");
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+    run_op(directed_op(ReqWrite, 6, b, 2, d0), r);
+    expect_held_store(r, "store after the sharer stored", 1'b1, b, sms(4));
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+
+    // a job-done op clears inv pending only while the line has no live job
+    run_op(directed_op(ReqWrite, 0, c, 0, d0), r);
+    expect_held_store(r, "store to c", 1'b1, c, sms(1));
+    job = int'(r.job_cmd.index);
+    push_jobdone(c, d0);
+    settle();
+    job_finish(job, 1'b0);
+    settle();
+    run_op(directed_op(ReqRead, 3, c, 1, d0), r);
+    expect_read(r, "read with inv pending", d0, 2, 1'b0, 1'b0);
+    expect_true(!r.job_valid && !r.cmd.hold, "directed: read after the job ended was held");
+    run_op(directed_op(ReqRead, 3, c, 3, d0), r);
+    expect_true(
+        r.alloc_valid && !r.alloc.new_frame && r.alloc.fill_sectors == 4'b1000 && !r.alloc.wait_own,
+        "directed: sector miss with inv pending");
+    settle();
+    descriptor = last_filldone.cmd.data[FillTargetWidth-1:0];
+    expect_true(descriptor.valid && descriptor.sm == 3 && !descriptor.tracked && !descriptor.hint,
+                "directed: fill-done with inv pending delivered tracked");
+    push_jobdone(c, d0);
+    settle();
+    run_op(directed_op(ReqRead, 3, c, 1, d0), r);
+    expect_read(r, "read after job-done", d0, 2, 1'b1, 1'b0);
+
+    // an exclusive read drops a clean sector and keeps a dirty one
+    run_op(directed_op(ReqRead, 2, e, 0, d0), r);
+    expect_read(r, "exclusive clean read", d0, 3, 1'b0, 1'b1);
+    run_op(directed_op(ReqRead, 2, e, 0, d0), r);
+    expect_true(r.alloc_valid && !r.alloc.new_frame && r.alloc.fill_sectors == 4'b1101,
+                "directed: dropped sector did not miss");
+    settle();
+    run_op(directed_op(ReqRead, 2, e, 1, d0), r);
+    expect_read(r, "exclusive dirty read", d0, 3, 1'b0, 1'b1);
+    run_op(directed_op(ReqRead, 2, e, 1, d0), r);
+    expect_read(r, "dirty sector kept", d0, 3, 1'b0, 1'b1);
+    op = directed_op(ReqRead, 2, e, 0, d0);
+    op.req.scope = ScopeSystem;
+    run_op(op, r);
+    expect_read(r, "system-scope read", d0, 3, 1'b0, 1'b0);
+    op.req.tag = next_tag;
+    next_tag   = next_tag + 1'b1;
+    run_op(op, r);
+    expect_read(r, "system-scope read keeps its sector", d0, 3, 1'b0, 1'b0);
+
+    // victim fills into a resident line
+    run_op(directed_op(ReqVictimFill, 1, f, 1, d0), r);
+    expect_kept(r, "invalid sector", d0, 4, 1);
+    run_op(directed_op(ReqRead, 1, f, 1, d0), r);
+    expect_read(r, "sector written by a victim fill", d0, 4, 1'b1, 1'b0);
+    run_op(directed_op(ReqVictimFill, 1, f, 0, d0), r);
+    expect_dropped(r, "valid sector");
+    op = directed_op(ReqVictimFill, 1, f, 3, d0);
+    op.req.epoch = epoch_now - 2;
+    run_op(op, r);
+    expect_dropped(r, "old epoch");
+    run_op(directed_op(ReqWrite, 1, f, 0, d0), r);
+    expect_true(!r.job_valid && !r.cmd.hold && r.credit == 1 && r.mark_valid,
+                "directed: store by the only sharer was held");
+    run_op(directed_op(ReqVictimFill, 1, f, 2, d0), r);
+    expect_dropped(r, "store in the filter");
+    clear_filter();
+    run_op(directed_op(ReqRead, 3, f, 0, d0), r);
+    run_op(directed_op(ReqWrite, 5, f, 0, d0), r);
+    expect_held_store(r, "store to f", 1'b1, f, sms(1, 3));
+    job = int'(r.job_cmd.index);
+    clear_filter();
+    run_op(directed_op(ReqVictimFill, 1, f, 2, d0), r);
+    expect_dropped(r, "live job");
+    job_finish(job, 1'b0);
+    settle();
+    run_op(directed_op(ReqVictimFill, 1, f, 2, d0), r);
+    expect_dropped(r, "inv pending");
+    push_jobdone(f, d0);
+    settle();
+    run_op(directed_op(ReqVictimFill, 1, f, 2, d0), r);
+    expect_kept(r, "after job-done", d0, 4, 2);
+    fills_paused = 1'b1;
+    run_op(directed_op(ReqRead, 1, f, 3, d0), r);
+    expect_true(r.alloc_valid && r.alloc.fill_sectors == 4'b1000, "directed: sector miss of f");
+    run_op(directed_op(ReqVictimFill, 1, f, 3, d0), r);
+    expect_dropped(r, "miss in flight");
+
+    // a request appended while the line is untracked retakes the region mode
+    dir_mode[0][4] = ModeExclusive;
+    run_op(directed_op(ReqRead, 2, f, 3, d0), r);
+    expect_true(r.append_valid && !r.cmd_valid, "directed: append to the miss of f");
+    fills_paused = 1'b0;
+    settle();
+    descriptor = last_filldone.cmd.data[FillTargetWidth-1:0];
+    expect_true(descriptor.valid && descriptor.sm == 1 && descriptor.hint && !descriptor.tracked,
+                "directed: first read of the fill not hinted after the mode change");
+    descriptor = last_filldone.cmd.data[2*FillTargetWidth-1:FillTargetWidth];
+    expect_true(descriptor.valid && descriptor.sm == 2 && descriptor.hint && !descriptor.tracked,
+                "directed: appended read of the fill not hinted after the mode change");
+
+    // victim fills of an absent line
+    tracker_add(h, StallLimit);
+    run_op(directed_op(ReqVictimFill, 2, h, 0, d0), r);
+    expect_dropped(r, "write in flight");
+    for (int i = 0; i < TrackerSlots; i++) t_valid[i] = 1'b0;
+    // the read right behind the retag is held in T2 and then finds the new line
+    run_pair(directed_op(ReqVictimFill, 2, h, 0, d0), directed_op(ReqRead, 2, h, 0, d0), r2, r);
+    expect_kept(r2, "absent line", d0, 6, 0);
+    expect_read(r, "line placed by a victim fill", d0, 6, 1'b1, 1'b0);
+
+    // eviction of a line with sharers
+    m = dir_lines[1][Cfg.Ways];
+    v = dir_lines[1][2];
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0, w == 2 ? sms(2, 5) : '0,
+               w == 2 ? 2'd3 : 2'd0);
+    end
+    write_tag_ram(d1);
+    settle();
+    evict_knob = 1'b0;
+    op = directed_op(ReqRead, 3, m, 0, d1);
+    run_op(op, r);
+    expect_true(r.replay_valid && !r.alloc_valid && !r.job_valid,
+                "directed: eviction without an offered job not replayed");
+    evict_knob = 1'b1;
+    wait_leave(op.req.tag, r);
+    expect_true(r.alloc_valid && r.alloc.new_frame && r.alloc.frame == frame(d1, 2
+                ) && r.alloc.wait_victim && r.alloc.wait_victim_job == JobIdWidth'(r.job_index) &&
+                    !r.alloc.wait_own,
+                "directed: eviction allocation");
+    expect_true(
+        r.job_valid && r.job_cmd.create && !r.job_cmd.store && !r.job_cmd.hold &&
+                    r.job_cmd.line == v && r.job_cmd.sms == MaxSm'(sms(
+        2, 5)) && r.job_cmd.index == JobIdWidth'(r.job_index), "directed: eviction job");
+    job_v = int'(r.job_cmd.index);
+    run_op(directed_op(ReqVictimFill, 2, v, 3, d1), r);
+    expect_dropped(r, "evicted line still being invalidated");
+    run_op(directed_op(ReqRead, 4, v, 1, d1), r);
+    expect_true(r.alloc_valid && r.alloc.new_frame && r.alloc.frame == frame(d1, 0
+                ) && r.alloc.wait_own && int'(r.alloc.wait_own_job) == job_v &&
+                    !r.alloc.wait_victim && !r.job_valid,
+                "directed: miss on a line still being invalidated");
+    job_finish(job_v, 1'b0);
+    settle();
+
+    // a store that dirties the only clean frame just ahead of a victim fill that picked it
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, w == 3 ? 4'h0 : 4'hf, '0, 2'd0);
+    end
+    write_tag_ram(d1);
+    settle();
+    run_pair(directed_op(ReqWrite, 2, dir_lines[1][3], 0, d1), directed_op(
+             ReqVictimFill, 2, dir_lines[1][Cfg.Ways+1], 0, d1), r2, r);
+    expect_true(r2.cmd_valid && r2.cmd.cmd == DataWrite && !r2.job_valid,
+                "directed: store to the clean frame");
+    expect_dropped(r, "frame dirtied by the op ahead");
+    clear_filter();
+
+    // a victim line with a live job merges its sharers into that job
+    n = dir_lines[2][Cfg.Ways];
+    p = dir_lines[2][0];
+    q = dir_lines[2][Cfg.Ways+1];
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d2, w, dir_lines[2][w], ModeInclusive, 4'hf, 4'hf, w == 0 ? sms(1, 3) : '0, 2'd0);
+    end
+    write_tag_ram(d2);
+    settle();
+    run_op(directed_op(ReqVictimFill, 2, n, 0, d2), r);
+    expect_dropped(r, "no clean frame");
+    run_pair(directed_op(ReqWrite, 1, p, 0, d2), directed_op(ReqRead, 2, q, 0, d2), r2, r);
+    expect_held_store(r2, "store to p", 1'b1, p, sms(3));
+    job = int'(r2.job_cmd.index);
+    expect_true(
+        r.alloc_valid && r.alloc.new_frame && r.alloc.frame == frame(d2, 0
+        ) && r.alloc.wait_victim && int'(r.alloc.wait_victim_job) == job && r.alloc.victim_dirty,
+        "directed: victim with a live job");
+    expect_true(
+        r.job_valid && !r.job_cmd.create && int'(r.job_cmd.index) == job &&
+                    r.job_cmd.line == p && r.job_cmd.sms == MaxSm'(sms(
+        1)) && !r.job_cmd.store && !r.job_cmd.hold,
+        "directed: victim sharers merged into the live job");
+    job_finish(job, 1'b1);
+    settle();
+
+    // atomics
+    op = directed_op(ReqAtomic, 2, g, 3, d0);
+    op.req.addr[ByteIdxWidth-1:0] = 5'd4;
+    op.req.amo_op = AmoAdd;
+    op.req.amo_size = AmoSize32;
+    run_op(op, r);
+    expect_true(
+        r.cmd_valid && r.cmd.cmd == DataAtomic && r.cmd.offset == 5'd4 &&
+                    r.cmd.amo_op == AmoAdd && r.cmd.amo_size == AmoSize32 &&
+                    r.cmd.data == op.req.data && r.cmd.rsp.kind == RspAtomic &&
+                    !r.cmd.hold && r.credit == 1 && r.mark_valid,
+        "directed: atomic on an unshared line");
+    op.req.tag = next_tag;
+    next_tag = next_tag + 1'b1;
+    op.req.amo_size = AmoSize64;
+    run_op(op, r);
+    expect_true(r.cmd_valid && r.cmd.cmd == DataRespond && r.cmd.rsp.status == StatusBadRequest,
+                "directed: misaligned atomic");
+    op.req.tag = next_tag;
+    next_tag = next_tag + 1'b1;
+    op.req.addr[ByteIdxWidth-1:0] = 5'd8;
+    op.req.amo_op = AmoFadd;
+    run_op(op, r);
+    expect_true(r.cmd.rsp.status == StatusBadRequest, "directed: 64-bit float add");
+    op.req.tag = next_tag;
+    next_tag = next_tag + 1'b1;
+    op.req.amo_op = amo_op_e'(4'd11);
+    run_op(op, r);
+    expect_true(r.cmd.rsp.status == StatusBadRequest, "directed: atomic code 11");
+    op.req.tag = next_tag;
+    next_tag = next_tag + 1'b1;
+    op.req.amo_op = AmoFadd;
+    op.req.amo_size = AmoSize32;
+    op.req.scope = ScopeSystem;
+    run_op(op, r);
+    expect_true(r.cmd.rsp.status == StatusBadRequest, "directed: system-scope atomic");
+    op.req.tag = next_tag;
+    next_tag = next_tag + 1'b1;
+    op.req.scope = ScopeCta;
+    run_op(op, r);
+    expect_true(r.cmd.cmd == DataAtomic && r.cmd.amo_op == AmoFadd, "directed: float add");
+    run_op(directed_op(ReqRead, 4, g, 1, d0), r);
+    op = directed_op(ReqAtomic, 6, g, 1, d0);
+    op.req.amo_op = AmoMax;
+    run_op(op, r);
+    expect_held_store(r, "atomic on a shared line", 1'b1, g, sms(4));
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+
+    jobs_auto = 1'b1;
+    directed  = 1'b0;
+  endtask
 
   initial begin
     errors = 0;
@@ -944,12 +2262,27 @@ module tb_tagpipe;
     answered = 0;
     credits_taken = 0;
     credits_back = 0;
-    credits_dropped = 0;
+    credits_released = 0;
+    left_count = 0;
     next_seq = 16'hfc00;
+    next_tag = 8'h80;
     last_set_pick = 0;
     last_line_pick = 0;
+    last_left_known = 1'b0;
+    unblock_expected = 1'b0;
     strict = 1'b1;
+    directed = 1'b0;
+    burst = 1'b0;
+    jobs_auto = 1'b1;
+    fills_paused = 1'b0;
+    read_hold_knob = 1'b1;
+    evict_knob = 1'b1;
+    epoch_now = 48'd5;
     ops_left = 0;
+    mirror_t2_valid = 1'b0;
+    mirror_t3_valid = 1'b0;
+    mirror_t2_line = '0;
+    mirror_t3_line = '0;
     for (int s = 0; s < Cfg.Sets; s++) begin
       for (int w = 0; w < Cfg.Ways; w++) begin
         model[s][w] = '{
@@ -958,6 +2291,9 @@ module tb_tagpipe;
             line: '0,
             sector_valid: '0,
             sector_dirty: '0,
+            sharers: '0,
+            inv_pending: 0,
+            mode: ModeInclusive,
             rrpv: 0,
             busy_cleared: 0,
             busy_marked: 0
@@ -965,14 +2301,33 @@ module tb_tagpipe;
       end
     end
     for (int i = 0; i < Cfg.Mshrs; i++) begin
-      m_valid[i]  = 1'b0;
+      m_valid[i] = 1'b0;
       m_closed[i] = 1'b0;
-      m_count[i]  = 0;
-      m_line[i]   = '0;
+      m_count[i] = 0;
+      m_line[i] = '0;
+      m_wait_victim[i] = 1'b0;
+      m_wait_own[i] = 1'b0;
     end
+    for (int j = 0; j < Cfg.Jobs; j++) begin
+      j_used[j] = 1'b0;
+      j_live[j] = 1'b0;
+      j_store[j] = 1'b0;
+      j_line[j] = '0;
+      j_set[j] = '0;
+      j_holders[j] = 0;
+    end
+    for (int i = 0; i < TrackerSlots; i++) begin
+      t_valid[i] = 1'b0;
+      t_line[i]  = '0;
+    end
+    for (int i = 0; i < RegionSlots; i++) region_mode[i] = ModeInclusive;
+    clear_filter();
     test_sets[0] = SetWidth'(5);
     test_sets[1] = SetWidth'(Cfg.Sets / 2 + 3);
     test_sets[2] = SetWidth'(Cfg.Sets - 1);
+    dir_sets[0]  = SetWidth'(9);
+    dir_sets[1]  = SetWidth'(11);
+    dir_sets[2]  = SetWidth'(13);
     for (int s = 0; s < TestSets; s++) begin
       for (int l = 0; l < LinesPerSet; l++) begin
         logic [LineAddrWidth-1:0] tag;
@@ -982,6 +2337,10 @@ module tb_tagpipe;
         if (set_hash(Cfg, lines[s][l]) != MaxSetIdWidth'(test_sets[s])) begin
           fail("test line does not hash to its set");
         end
+        tag = LineAddrWidth'({$urandom, $urandom}) &
+            ((LineAddrWidth'(1) << line_tag_width(Cfg)) - 1);
+        dir_lines[s][l] = line_from_tag(Cfg, tag, MaxSetIdWidth'(dir_sets[s]));
+        dir_mode[s][l] = ModeInclusive;
       end
     end
 
@@ -989,6 +2348,8 @@ module tb_tagpipe;
     issue_op = '0;
     inject_valid = 1'b0;
     inject_op = '0;
+    jobdone_valid = 1'b0;
+    jobdone_op = '0;
     alloc_ok = 1'b0;
     alloc_index = '0;
     pool_ok = 1'b0;
@@ -997,6 +2358,13 @@ module tb_tagpipe;
     wb_index = '0;
     tracker_ok = 1'b0;
     tracker_index = '0;
+    job_ok = 1'b0;
+    job_index = '0;
+    evict_job_ok = 1'b0;
+    held_index = '0;
+    read_hold_ok = 1'b0;
+    share_mode = ModeInclusive;
+    epoch = '0;
     cmd_almost_full = 1'b0;
     low_budget = 1'b0;
     replay_waiting = 1'b0;
@@ -1009,35 +2377,56 @@ module tb_tagpipe;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    expect_true(!issue_ready && !inject_ready && !init_done, "ready during reset");
+    expect_true(!issue_ready && !inject_ready && !jobdone_ready && !init_done,
+                "ready during reset");
     repeat (Cfg.Sets - 1) begin
       @(posedge clk);
       #1;
-      expect_true(!issue_ready && !init_done, "ready before the tag walk ends");
+      expect_true(!issue_ready && !jobdone_ready && !init_done, "ready before the tag walk ends");
     end
     @(posedge clk);
     #1;
-    expect_true(init_done && issue_ready, "tag walk did not end after one pass");
+    expect_true(init_done && issue_ready && jobdone_ready, "tag walk did not end after one pass");
 
     run_phase(1'b1, StrictOps);
+    directed_phase();
     preload();
+    for (int i = 0; i < RegionSlots; i++) region_mode[i] = line_mode_e'($urandom_range(1));
     run_phase(1'b0, RandomOps);
 
     expect_true(issued == answered, $sformatf("%0d requests, %0d answers", issued, answered));
-    expect_true(credits_back == credits_taken - credits_dropped, $sformatf(
-                "credits: %0d taken, %0d back, %0d held by failed fills",
+    expect_true(credits_taken == credits_back + credits_released, $sformatf(
+                "credits: %0d taken, %0d back, %0d released with their jobs",
                 credits_taken,
                 credits_back,
-                credits_dropped
+                credits_released
                 ));
     expect_true(
         allocs_seen > 0 && evictions_seen > 0 && appends_seen > 0 && hits_seen > 0 &&
                 replays_seen > 0 && fill_errors_seen > 0,
-        "a case was never reached");
+        "a pipeline case was never reached");
+    expect_true(
+        tracked_seen > 0 && hinted_seen > 0 && sectors_dropped > 0 && held_reads_seen > 0 &&
+                    held_writes_seen > 0 && store_jobs_seen > 0 && merges_seen > 0 &&
+                    evict_jobs_seen > 0 && evict_merges_seen > 0 && own_waits_seen > 0,
+        "a tracking case was never reached");
+    expect_true(
+        fills_kept > 0 && fills_dropped > 0 && jobdone_cleared > 0 && jobdone_kept > 0 &&
+                    atomics_seen > 0 && tracked_descriptors > 0 && hinted_descriptors > 0,
+        "a victim fill, job-done or fill-done case was never reached");
     $display("tagpipe: %0d requests, %0d hits, %0d allocations, %0d dirty evictions, %0d appends",
              issued, hits_seen, allocs_seen, evictions_seen, appends_seen);
-    $display("tagpipe: %0d replays, %0d failed fills, %0d checks", replays_seen, fill_errors_seen,
-             checks);
+    $display("tagpipe: %0d replays, %0d failed fills, %0d atomics", replays_seen, fill_errors_seen,
+             atomics_seen);
+    $display("tagpipe: %0d tracked, %0d hinted, %0d sectors dropped, %0d/%0d held reads/writes",
+             tracked_seen, hinted_seen, sectors_dropped, held_reads_seen, held_writes_seen);
+    $display("tagpipe: %0d store jobs, %0d merges, %0d eviction jobs, %0d eviction merges",
+             store_jobs_seen, merges_seen, evict_jobs_seen, evict_merges_seen);
+    $display("tagpipe: %0d own-line waits, %0d/%0d victim fills kept/dropped", own_waits_seen,
+             fills_kept, fills_dropped);
+    $display("tagpipe: %0d/%0d job-done ops cleared/kept, %0d/%0d descriptors tracked/hinted",
+             jobdone_cleared, jobdone_kept, tracked_descriptors, hinted_descriptors);
+    $display("tagpipe: %0d checks", checks);
     if (errors == 0) $display("tb_tagpipe: 1 passed, 0 failed");
     else $display("tb_tagpipe: 0 passed, 1 failed");
     if (errors != 0) $fatal(1, "%0d errors", errors);

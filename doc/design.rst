@@ -90,7 +90,9 @@ Outcomes at T3
        entry and a tracker entry and a readout command is sent to
        ``bxw_data``.
    * - Victim fill
-     - Acknowledge through a ``DataRespond`` command.
+     - Kept: ``DataWrite`` of the whole sector, answered ``RspVictimAck``.
+       Dropped: acknowledged through a ``DataRespond`` command. See Victim
+       fills and exclusive lines.
    * - No free MSHR, write-back entry, tracker entry, or every way busy
      - Replay.
    * - Fill-done pass
@@ -155,6 +157,15 @@ MSHR life
    ends the MSHR (the last target, or the fill-done pass when nothing
    remains) carries ``last``.
 
+With nothing else in the pipeline and the response ports ready, the entry
+closes 2 cycles after the last R beat, and the fill-done pass is injected 5
+cycles after the beat and reaches T3 2 cycles later. The first read target is
+answered 12 cycles after the last R beat. The descriptors are dispatched one
+per cycle in arrival order, so read target *k* (counting from 0) is answered at
+most 12 + *k* cycles after the last R beat, and one cycle later for every other
+response sent meanwhile. A full target list of eight reads is answered within
+19 cycles.
+
 Data banks
 ----------
 
@@ -162,8 +173,15 @@ Data banks
 (set and way). Commands from the tag pipeline and from ``bxw_mshr`` enter
 per-bank queues in order. A fill write has priority at its bank, so a hit and
 a fill proceed together on different banks. A read-modify-write marks its
-sector in the bank's scoreboard from the bank read to the bank write. A later
-command to a marked sector waits. Readout commands read the listed sectors of
+sector in the bank's scoreboard from the bank read to the bank write. An atomic
+is performed by ``bxw_atomic`` as a masked write computed from the old sector,
+so masked stores and atomics share the bank's write register. A masked store
+or atomic to a marked sector takes the merged data from that register instead
+of reading the bank, so a stream of them to one sector proceeds one per cycle.
+Reads, full writes and readouts of a marked sector wait for the write. The
+FP32 adder takes three stages, and its sum is written two cycles after an
+integer result would be. A command with ``hold`` set sends its response to
+``bxw_binv`` on ``held_*`` instead of the router. Readout commands read the listed sectors of
 a frame into the write-back buffer and report the entry done after the last
 one. Every read, store and atomic produces exactly one response.
 
@@ -194,7 +212,9 @@ The sink uses the same name with ``_i``. The top connects them by name.
    * - mshr to tagpipe
      - ``inject_valid``, ``inject_op`` (``op_t``), with ``inject_ready``
        back
-     - Fill-done passes and targets. Wins T1 over ``issue_op``.
+     - Fill-done passes and targets. Wins T1 over ``issue_op``. A target
+       is offered only while ``target_hold_ok`` is high and is withdrawn when
+       it falls, so fill-done passes can go ahead of waiting targets.
    * - tagpipe to ingress
      - ``replay_valid``, ``replay_op`` (``op_t``)
      - An ingress operation that cannot proceed at T3.
@@ -272,10 +292,23 @@ The sink uses the same name with ``_i``. The top connects them by name.
    * - mshr to mem
      - ``aw_valid``, ``aw_id``, ``aw_line``, with ``aw_ready`` back, and
        ``w_valid``, ``w_data``, ``w_strb``, ``w_last``, with ``w_ready`` back
-     - Full-line write-back, WSTRB clear on clean sectors.
+     - Full-line write-back, WSTRB clear on clean sectors. With
+       ``aw_sector`` set, a write-through of sector ``aw_sector_index``
+       with the strobes on W.
    * - mem to mshr
      - ``b_valid``, ``b_id``, ``b_resp``
      - Write responses, always accepted.
+   * - mshr to mem
+     - ``amo_valid``, ``amo_id``, ``amo_addr``, ``amo_op``, ``amo_size``,
+       ``amo_operand``, ``amo_compare``, with ``amo_ready`` back
+     - AXI5 atomic of a system-scope request (AWID 128 plus ``amo_id``).
+       At most eight are in flight.
+   * - mem to mshr
+     - ``amo_done_valid``, ``amo_done_id``, ``amo_done_data``,
+       ``amo_done_error``
+     - The R beat and the B response of an atomic have both arrived. There
+       is no ready. R beats and B responses of atomics never reach ``r_*``
+       and ``b_*``.
    * - tagpipe, mshr to mem
      - ``events`` (``events_t``)
      - One-cycle event pulses, ORed in the top, counted by the registers.
@@ -355,16 +388,21 @@ Region monitor and victim filters
 ---------------------------------
 
 ``bxw_share`` follows the tag pipeline stage by stage. It reads its monitor
-RAM at T1 with the region of the accepted operation, compares at T2, and
+RAM at T1 with the line of the accepted operation (``lookup_line``, whose bits
+[40:5] are the region), compares at T2, and
 presents the mode of the region (forced window, then ``POLICY``, then the
 monitor) at T3. A read, write or atomic from the ingress that leaves T3
 without a replay updates the entry of its region at T4. The unit keeps its own
 forwarding from T4 and from the word written in the previous cycle, and it
 moves its stage registers with the same ``t2_move`` and ``advance`` enables as
-the tag pipeline.
+the tag pipeline. The monitor set is an XOR fold of the 36 region bits into 6
+bits, the tag is the upper 30 region bits, and each set replaces its ways in
+round-robin order. An entry stores the full 32-bit monitor epoch number, and
+the age of an entry is found by equality compares with the current number and
+the two before it, so no subtractor is needed.
 
 The two victim write filters are flop vectors of ``Cfg.FilterBits`` bits
-indexed by a hash of the line address. A store or atomic performed at T3 sets
+indexed by an XOR fold of the line address into 10 bits. A store or atomic performed at T3 sets
 its bit in the current filter, and the filters rotate when ``epoch_o``
 advances. T3 checks a victim fill combinationally against both filters and
 ``epoch_o``.
@@ -373,9 +411,13 @@ Victim fills and exclusive lines
 --------------------------------
 
 A victim fill at T3 is dropped for the reasons in the interface
-specification. The MSHR CAM and a write tracker CAM on the same T2 line give
-the in-flight cases, corrected for an allocation in T4 whose own line or
-victim line is the fill's line. A kept fill of a resident line writes its
+specification, and also while an older replay of its line waits, so that a
+fill never passes a store of its own SM. The MSHR CAM and a write tracker CAM
+on the same T2 line give the in-flight cases. Only a store job created by the
+operation in T4 needs a correction at T3. An eviction or a dirty victim
+readout in T4 retags its set, which holds every operation of that set in T2,
+and a victim line is always in that set (the assertion
+``retag_ahead_never_same_set`` checks it). A kept fill of a resident line writes its
 sector (``DataWrite`` with every mask bit, answered ``RspVictimAck``) and sets
 it valid and clean. A fill of an absent line takes an invalid way, or else a
 clean way without sharers, inv pending or busy, retags it with the region
@@ -441,7 +483,7 @@ Additional signals
      - ``tracker_cam_hit``
      - A write tracker entry holds the T2 line (``cam_line``).
    * - tagpipe to share
-     - ``lookup_valid``, ``lookup_region`` (T1), ``t2_move``, ``advance``,
+     - ``lookup_valid``, ``lookup_line`` (T1), ``t2_move``, ``advance``,
        ``update_valid``, ``update_sm`` (T3), with ``mode`` (T3) back
      - Region mode for the operation in T3, and the monitor update.
    * - tagpipe to share

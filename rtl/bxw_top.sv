@@ -25,12 +25,9 @@ module bxw_top
     // invalidations and acknowledges
     output logic                  inv_valid_o [Cfg.NumSm],
     output inv_t                  inv_o       [Cfg.NumSm],
-    // sunk by the back-invalidation unit, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                  inv_credit_i[Cfg.NumSm],
     input  logic                  ack_valid_i [Cfg.NumSm],
     input  ack_t                  ack_i       [Cfg.NumSm],
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [EpochWidth-1:0] epoch_o,
 
     // axi write address
@@ -97,7 +94,9 @@ module bxw_top
   localparam int unsigned WbIdWidth = $clog2(Cfg.WbLines);
   localparam int unsigned TrackerIdWidth = $clog2(Cfg.Trackers);
   localparam int unsigned CreditReturnWidth = 6;
-  localparam int unsigned RspSources = 1;
+  localparam int unsigned RspSources = 2;
+  localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs);
+  localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps);
 
   logic                                 rst_n;
 
@@ -109,9 +108,9 @@ module bxw_top
   op_t                                  replay_op;
   logic                                 retire;
   logic         [CreditReturnWidth-1:0] credit_return;
-  logic                                 replay_entry_valid [Cfg.ReplayDepth];
-  logic         [    LineAddrWidth-1:0] replay_entry_line  [Cfg.ReplayDepth];
-  logic         [         SeqWidth-1:0] replay_entry_seq   [Cfg.ReplayDepth];
+  logic                                 replay_entry_valid    [Cfg.ReplayDepth];
+  logic         [    LineAddrWidth-1:0] replay_entry_line     [Cfg.ReplayDepth];
+  logic         [         SeqWidth-1:0] replay_entry_seq      [Cfg.ReplayDepth];
   logic                                 replay_waiting;
   logic                                 init_done;
 
@@ -143,6 +142,69 @@ module bxw_top
   logic         [      MshrIdWidth-1:0] filldone_index;
   logic                                 free_valid;
   logic         [      MshrIdWidth-1:0] free_index;
+  logic                                 tracker_cam_hit;
+  logic                                 tagpipe_init_done;
+  logic                                 share_init_done;
+  logic         [CreditReturnWidth-1:0] tagpipe_credit_return;
+
+  // back-invalidation
+  logic         [    LineAddrWidth-1:0] job_cam_line;
+  logic                                 job_cam_hit;
+  // the back-invalidation unit offers indices at the package width
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [       JobIdWidth-1:0] job_cam_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    LineAddrWidth-1:0] victim_cam_line;
+  logic                                 victim_cam_hit;
+  // the back-invalidation unit offers indices at the package width
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [       JobIdWidth-1:0] victim_cam_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    JobIndexWidth-1:0] job_status_index;
+  job_status_t                          job_status;
+  logic         [    JobIndexWidth-1:0] victim_status_index;
+  job_status_t                          victim_status;
+  logic                                 job_ok;
+  // the back-invalidation unit offers indices at the package width
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [       JobIdWidth-1:0] job_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 evict_job_ok;
+  // the back-invalidation unit offers indices at the package width
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [   MaxHeldIdWidth-1:0] held_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 read_hold_ok;
+  logic                                 target_hold_ok;
+  logic                                 job_valid;
+  job_cmd_t                             job_cmd;
+  logic                                 jobdone_valid;
+  op_t                                  jobdone_op;
+  logic                                 jobdone_ready;
+  logic                                 job_done_valid;
+  logic         [       JobIdWidth-1:0] job_done_index;
+  logic                                 held_valid;
+  logic         [   MaxHeldIdWidth-1:0] held_write_index;
+  logic         [        SmIdWidth-1:0] held_sm;
+  rsp_t                                 held_rsp;
+  logic                                 binv_credit_return;
+  logic                                 binv_unblock;
+  logic                                 low_budget;
+  logic         [          SmIdWidth:0] back_inv_count;
+
+  // region monitor and victim filters
+  logic                                 share_lookup_valid;
+  logic         [    LineAddrWidth-1:0] share_lookup_line;
+  logic                                 share_t2_move;
+  logic                                 share_advance;
+  line_mode_e                           share_mode;
+  logic                                 share_update_valid;
+  logic         [        SmIdWidth-1:0] share_update_sm;
+  logic                                 mark_valid;
+  logic         [    LineAddrWidth-1:0] mark_line;
+  logic         [    LineAddrWidth-1:0] check_line;
+  logic         [       EpochWidth-1:0] check_epoch;
+  logic                                 check_drop;
 
   // data banks
   logic                                 cmd_valid;
@@ -158,10 +220,10 @@ module bxw_top
   logic         [     MaxWbIdWidth-1:0] readout_done_wb;
 
   // responses
-  logic                                 rsp_source_valid   [     RspSources];
-  logic                                 rsp_source_ready   [     RspSources];
-  logic         [        SmIdWidth-1:0] rsp_source_sm      [     RspSources];
-  rsp_t                                 rsp_source         [     RspSources];
+  logic                                 rsp_source_valid      [     RspSources];
+  logic                                 rsp_source_ready      [     RspSources];
+  logic         [        SmIdWidth-1:0] rsp_source_sm         [     RspSources];
+  rsp_t                                 rsp_source            [     RspSources];
 
   // memory side
   logic                                 ar_valid;
@@ -190,23 +252,30 @@ module bxw_top
   // events and settings
   events_t                              tagpipe_events;
   events_t                              mshr_events;
+  events_t                              binv_events;
   events_t                              events;
   logic         [    LineAddrWidth-1:0] error_line;
 
-  // read by the region monitor and back-invalidation units, which are not built yet
+  // system-scope atomics have no miss status side yet, so their port stays idle
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 amo_ready;
+  logic                                 amo_done_valid;
+  logic         [      MshrIdWidth-1:0] amo_done_id;
+  logic         [  AmoOperandWidth-1:0] amo_done_data;
+  logic                                 amo_done_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic         [                  1:0] policy;
   logic         [                  5:0] threshold;
   logic         [                 31:0] epoch_length;
   logic         [                 15:0] budget;
   logic         [                 15:0] window;
   logic         [                 15:0] low_mark;
-  logic                                 forced_enable      [  ForcedWindows];
-  line_mode_e                           forced_mode        [  ForcedWindows];
-  logic         [  RegionAddrWidth-1:0] forced_base        [  ForcedWindows];
-  logic         [                  5:0] forced_size        [  ForcedWindows];
+  logic                                 forced_enable         [  ForcedWindows];
+  line_mode_e                           forced_mode           [  ForcedWindows];
+  logic         [  RegionAddrWidth-1:0] forced_base           [  ForcedWindows];
+  logic         [                  5:0] forced_size           [  ForcedWindows];
   logic                                 epoch_advance;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // reset release
   bxw_reset_sync u_reset_sync (
@@ -246,54 +315,176 @@ module bxw_top
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_tagpipe (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .issue_valid_i       (issue_valid),
-      .issue_ready_o       (issue_ready),
-      .issue_op_i          (issue_op),
-      .inject_valid_i      (inject_valid),
-      .inject_ready_o      (inject_ready),
-      .inject_op_i         (inject_op),
-      .replay_valid_o      (replay_valid),
-      .replay_op_o         (replay_op),
-      .retire_o            (retire),
-      .unblock_o           (tagpipe_unblock),
-      .credit_return_o     (credit_return),
-      .replay_entry_valid_i(replay_entry_valid),
-      .replay_entry_line_i (replay_entry_line),
-      .replay_entry_seq_i  (replay_entry_seq),
-      .replay_waiting_i    (replay_waiting),
-      .init_done_o         (init_done),
-      .cam_line_o          (cam_line),
-      .cam_hit_i           (cam_hit),
-      .cam_index_i         (cam_index),
-      .status_index_o      (status_index),
-      .status_i            (status),
-      .alloc_ok_i          (alloc_ok),
-      .alloc_index_i       (alloc_index),
-      .pool_ok_i           (pool_ok),
-      .pool_index_i        (pool_index),
-      .wb_ok_i             (wb_ok),
-      .wb_index_i          (wb_index),
-      .tracker_ok_i        (tracker_ok),
-      .tracker_index_i     (tracker_index),
-      .alloc_valid_o       (alloc_valid),
-      .alloc_o             (alloc),
-      .append_valid_o      (append_valid),
-      .append_o            (append),
-      .filldone_valid_o    (filldone_valid),
-      .filldone_index_o    (filldone_index),
-      .free_valid_o        (free_valid),
-      .free_index_o        (free_index),
-      .cmd_valid_o         (cmd_valid),
-      .cmd_o               (cmd),
-      .cmd_almost_full_i   (cmd_almost_full),
-      .low_budget_i        (1'b0),
-      .events_o            (tagpipe_events)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .issue_valid_i        (issue_valid),
+      .issue_ready_o        (issue_ready),
+      .issue_op_i           (issue_op),
+      .inject_valid_i       (inject_valid),
+      .inject_ready_o       (inject_ready),
+      .inject_op_i          (inject_op),
+      .replay_valid_o       (replay_valid),
+      .replay_op_o          (replay_op),
+      .retire_o             (retire),
+      .unblock_o            (tagpipe_unblock),
+      .credit_return_o      (tagpipe_credit_return),
+      .replay_entry_valid_i (replay_entry_valid),
+      .replay_entry_line_i  (replay_entry_line),
+      .replay_entry_seq_i   (replay_entry_seq),
+      .replay_waiting_i     (replay_waiting),
+      .init_done_o          (tagpipe_init_done),
+      .cam_line_o           (cam_line),
+      .cam_hit_i            (cam_hit),
+      .cam_index_i          (cam_index),
+      .status_index_o       (status_index),
+      .status_i             (status),
+      .alloc_ok_i           (alloc_ok),
+      .alloc_index_i        (alloc_index),
+      .pool_ok_i            (pool_ok),
+      .pool_index_i         (pool_index),
+      .wb_ok_i              (wb_ok),
+      .wb_index_i           (wb_index),
+      .tracker_ok_i         (tracker_ok),
+      .tracker_index_i      (tracker_index),
+      .alloc_valid_o        (alloc_valid),
+      .alloc_o              (alloc),
+      .append_valid_o       (append_valid),
+      .append_o             (append),
+      .filldone_valid_o     (filldone_valid),
+      .filldone_index_o     (filldone_index),
+      .free_valid_o         (free_valid),
+      .free_index_o         (free_index),
+      .cmd_valid_o          (cmd_valid),
+      .cmd_o                (cmd),
+      .cmd_almost_full_i    (cmd_almost_full),
+      .tracker_cam_hit_i    (tracker_cam_hit),
+      .job_cam_line_o       (job_cam_line),
+      .job_cam_hit_i        (job_cam_hit),
+      .job_cam_index_i      (job_cam_index[JobIndexWidth-1:0]),
+      .victim_cam_line_o    (victim_cam_line),
+      .victim_cam_hit_i     (victim_cam_hit),
+      .victim_cam_index_i   (victim_cam_index[JobIndexWidth-1:0]),
+      .job_status_index_o   (job_status_index),
+      .job_status_i         (job_status),
+      .victim_status_index_o(victim_status_index),
+      .victim_status_i      (victim_status),
+      .job_ok_i             (job_ok),
+      .job_index_i          (job_index[JobIndexWidth-1:0]),
+      .evict_job_ok_i       (evict_job_ok),
+      .held_index_i         (held_index[HeldIndexWidth-1:0]),
+      .read_hold_ok_i       (read_hold_ok),
+      .job_valid_o          (job_valid),
+      .job_cmd_o            (job_cmd),
+      .jobdone_valid_i      (jobdone_valid),
+      .jobdone_op_i         (jobdone_op),
+      .jobdone_ready_o      (jobdone_ready),
+      .share_lookup_valid_o (share_lookup_valid),
+      .share_lookup_line_o  (share_lookup_line),
+      .share_t2_move_o      (share_t2_move),
+      .share_advance_o      (share_advance),
+      .share_mode_i         (share_mode),
+      .share_update_valid_o (share_update_valid),
+      .share_update_sm_o    (share_update_sm),
+      .mark_valid_o         (mark_valid),
+      .mark_line_o          (mark_line),
+      .check_line_o         (check_line),
+      .check_epoch_o        (check_epoch),
+      .check_drop_i         (check_drop),
+      .epoch_i              (epoch_o),
+      .low_budget_i         (low_budget),
+      .events_o             (tagpipe_events)
   );
 
+  // the monitor walk is shorter than the tag walk, so both are done together
+  assign init_done = tagpipe_init_done && share_init_done;
+
   // replays wait for a freed resource or for an older replay of their line
-  assign unblock = mshr_unblock || tagpipe_unblock;
+  assign unblock = mshr_unblock || tagpipe_unblock || binv_unblock;
+  assign credit_return = tagpipe_credit_return + CreditReturnWidth'(binv_credit_return);
+
+  // invalidation jobs, credits, budgets and held responses
+  bxw_binv #(
+      .Cfg  (Cfg),
+      .rsp_t(rsp_t),
+      .inv_t(inv_t),
+      .ack_t(ack_t)
+  ) u_binv (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .job_cam_line_i       (job_cam_line),
+      .job_cam_hit_o        (job_cam_hit),
+      .job_cam_index_o      (job_cam_index),
+      .victim_cam_line_i    (victim_cam_line),
+      .victim_cam_hit_o     (victim_cam_hit),
+      .victim_cam_index_o   (victim_cam_index),
+      .job_status_index_i   (JobIdWidth'(job_status_index)),
+      .job_status_o         (job_status),
+      .victim_status_index_i(JobIdWidth'(victim_status_index)),
+      .victim_status_o      (victim_status),
+      .job_ok_o             (job_ok),
+      .job_index_o          (job_index),
+      .evict_job_ok_o       (evict_job_ok),
+      .held_index_o         (held_index),
+      .read_hold_ok_o       (read_hold_ok),
+      .target_hold_ok_o     (target_hold_ok),
+      .job_valid_i          (job_valid),
+      .job_cmd_i            (job_cmd),
+      .job_done_valid_o     (job_done_valid),
+      .job_done_index_o     (job_done_index),
+      .jobdone_valid_o      (jobdone_valid),
+      .jobdone_op_o         (jobdone_op),
+      .jobdone_ready_i      (jobdone_ready),
+      .held_valid_i         (held_valid),
+      .held_index_i         (held_write_index),
+      .held_sm_i            (held_sm),
+      .held_rsp_i           (held_rsp),
+      .rsp_valid_o          (rsp_source_valid[1]),
+      .rsp_sm_o             (rsp_source_sm[1]),
+      .rsp_o                (rsp_source[1]),
+      .rsp_ready_i          (rsp_source_ready[1]),
+      .credit_return_o      (binv_credit_return),
+      .unblock_o            (binv_unblock),
+      .inv_valid_o          (inv_valid_o),
+      .inv_o                (inv_o),
+      .inv_credit_i         (inv_credit_i),
+      .ack_valid_i          (ack_valid_i),
+      .ack_i                (ack_i),
+      .budget_i             (budget),
+      .window_i             (window),
+      .low_mark_i           (low_mark),
+      .low_budget_o         (low_budget),
+      .back_inv_count_o     (back_inv_count)
+  );
+
+  // region monitor and victim write filters
+  bxw_share #(
+      .Cfg(Cfg)
+  ) u_share (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .lookup_valid_i (share_lookup_valid),
+      .lookup_line_i  (share_lookup_line),
+      .t2_move_i      (share_t2_move),
+      .advance_i      (share_advance),
+      .mode_o         (share_mode),
+      .update_valid_i (share_update_valid),
+      .update_sm_i    (share_update_sm),
+      .policy_i       (policy),
+      .threshold_i    (threshold),
+      .epoch_length_i (epoch_length),
+      .forced_enable_i(forced_enable),
+      .forced_mode_i  (forced_mode),
+      .forced_base_i  (forced_base),
+      .forced_size_i  (forced_size),
+      .init_done_o    (share_init_done),
+      .epoch_advance_i(epoch_advance),
+      .epoch_i        (epoch_o),
+      .mark_valid_i   (mark_valid),
+      .mark_line_i    (mark_line),
+      .check_line_i   (check_line),
+      .check_epoch_i  (check_epoch),
+      .check_drop_o   (check_drop)
+  );
 
   // misses, write-back buffer and write tracker
   bxw_mshr #(
@@ -358,6 +549,10 @@ module bxw_top
       .b_id_i              (b_id),
       .b_resp_i            (b_resp),
       .error_line_o        (error_line),
+      .tracker_cam_hit_o   (tracker_cam_hit),
+      .job_done_valid_i    (job_done_valid),
+      .job_done_index_i    (job_done_index),
+      .target_hold_ok_i    (target_hold_ok),
       .events_o            (mshr_events)
   );
 
@@ -382,7 +577,11 @@ module bxw_top
       .rsp_valid_o         (rsp_source_valid[0]),
       .rsp_sm_o            (rsp_source_sm[0]),
       .rsp_o               (rsp_source[0]),
-      .rsp_ready_i         (rsp_source_ready[0])
+      .rsp_ready_i         (rsp_source_ready[0]),
+      .held_valid_o        (held_valid),
+      .held_index_o        (held_write_index),
+      .held_sm_o           (held_sm),
+      .held_rsp_o          (held_rsp)
   );
 
   // response router
@@ -402,7 +601,12 @@ module bxw_top
       .rsp_o      (rsp_o)
   );
 
-  assign events = tagpipe_events | mshr_events;
+  always_comb begin
+    binv_events = '0;
+    binv_events.back_inv = back_inv_count;
+  end
+
+  assign events = tagpipe_events | mshr_events | binv_events;
 
   // victim epoch
   bxw_epoch #(
@@ -414,100 +618,161 @@ module bxw_top
       .epoch_o  (epoch_o)
   );
 
-  // invalidations stay idle until sharers are tracked
-  always_comb begin
-    for (int unsigned sm = 0; sm < Cfg.NumSm; sm++) begin
-      inv_valid_o[sm] = 1'b0;
-      inv_o[sm]       = '0;
-    end
-  end
-
   // axi master and registers
   bxw_mem #(
       .Cfg(Cfg)
   ) u_mem (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .ar_valid_i     (ar_valid),
-      .ar_id_i        (ar_id),
-      .ar_line_i      (ar_line),
-      .ar_ready_o     (ar_ready),
-      .r_valid_o      (r_valid),
-      .r_id_o         (r_id),
-      .r_data_o       (r_data),
-      .r_resp_o       (r_resp),
-      .r_last_o       (r_last),
-      .r_ready_i      (r_ready),
-      .aw_valid_i     (aw_valid),
-      .aw_id_i        (aw_id),
-      .aw_line_i      (aw_line),
-      .aw_ready_o     (aw_ready),
-      .w_valid_i      (w_valid),
-      .w_data_i       (w_data),
-      .w_strb_i       (w_strb),
-      .w_last_i       (w_last),
-      .w_ready_o      (w_ready),
-      .b_valid_o      (b_valid),
-      .b_id_o         (b_id),
-      .b_resp_o       (b_resp),
-      .events_i       (events),
-      .error_line_i   (error_line),
-      .init_done_i    (init_done),
-      .policy_o       (policy),
-      .threshold_o    (threshold),
-      .epoch_length_o (epoch_length),
-      .budget_o       (budget),
-      .window_o       (window),
-      .low_mark_o     (low_mark),
-      .forced_enable_o(forced_enable),
-      .forced_mode_o  (forced_mode),
-      .forced_base_o  (forced_base),
-      .forced_size_o  (forced_size),
-      .axi_awvalid_o  (axi_awvalid_o),
-      .axi_awready_i  (axi_awready_i),
-      .axi_awid_o     (axi_awid_o),
-      .axi_awaddr_o   (axi_awaddr_o),
-      .axi_awlen_o    (axi_awlen_o),
-      .axi_awsize_o   (axi_awsize_o),
-      .axi_awburst_o  (axi_awburst_o),
-      .axi_awcache_o  (axi_awcache_o),
-      .axi_awprot_o   (axi_awprot_o),
-      .axi_awatop_o   (axi_awatop_o),
-      .axi_wvalid_o   (axi_wvalid_o),
-      .axi_wready_i   (axi_wready_i),
-      .axi_wdata_o    (axi_wdata_o),
-      .axi_wstrb_o    (axi_wstrb_o),
-      .axi_wlast_o    (axi_wlast_o),
-      .axi_bvalid_i   (axi_bvalid_i),
-      .axi_bready_o   (axi_bready_o),
-      .axi_bid_i      (axi_bid_i),
-      .axi_bresp_i    (axi_bresp_i),
-      .axi_arvalid_o  (axi_arvalid_o),
-      .axi_arready_i  (axi_arready_i),
-      .axi_arid_o     (axi_arid_o),
-      .axi_araddr_o   (axi_araddr_o),
-      .axi_arlen_o    (axi_arlen_o),
-      .axi_arsize_o   (axi_arsize_o),
-      .axi_arburst_o  (axi_arburst_o),
-      .axi_arcache_o  (axi_arcache_o),
-      .axi_arprot_o   (axi_arprot_o),
-      .axi_rvalid_i   (axi_rvalid_i),
-      .axi_rready_o   (axi_rready_o),
-      .axi_rid_i      (axi_rid_i),
-      .axi_rdata_i    (axi_rdata_i),
-      .axi_rresp_i    (axi_rresp_i),
-      .axi_rlast_i    (axi_rlast_i),
-      .apb_psel_i     (apb_psel_i),
-      .apb_penable_i  (apb_penable_i),
-      .apb_pwrite_i   (apb_pwrite_i),
-      .apb_paddr_i    (apb_paddr_i),
-      .apb_pwdata_i   (apb_pwdata_i),
-      .apb_pstrb_i    (apb_pstrb_i),
-      .apb_pprot_i    (apb_pprot_i),
-      .apb_prdata_o   (apb_prdata_o),
-      .apb_pready_o   (apb_pready_o),
-      .apb_pslverr_o  (apb_pslverr_o),
-      .irq_o          (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .ar_valid_i       (ar_valid),
+      .ar_id_i          (ar_id),
+      .ar_line_i        (ar_line),
+      .ar_ready_o       (ar_ready),
+      .r_valid_o        (r_valid),
+      .r_id_o           (r_id),
+      .r_data_o         (r_data),
+      .r_resp_o         (r_resp),
+      .r_last_o         (r_last),
+      .r_ready_i        (r_ready),
+      .aw_valid_i       (aw_valid),
+      .aw_id_i          (aw_id),
+      .aw_line_i        (aw_line),
+      .aw_ready_o       (aw_ready),
+      .w_valid_i        (w_valid),
+      .w_data_i         (w_data),
+      .w_strb_i         (w_strb),
+      .w_last_i         (w_last),
+      .w_ready_o        (w_ready),
+      .b_valid_o        (b_valid),
+      .b_id_o           (b_id),
+      .b_resp_o         (b_resp),
+      .aw_sector_i      (1'b0),
+      .aw_sector_index_i('0),
+      .amo_valid_i      (1'b0),
+      .amo_ready_o      (amo_ready),
+      .amo_id_i         ('0),
+      .amo_addr_i       ('0),
+      .amo_op_i         (AmoAdd),
+      .amo_size_i       (AmoSize32),
+      .amo_operand_i    ('0),
+      .amo_compare_i    ('0),
+      .amo_done_valid_o (amo_done_valid),
+      .amo_done_id_o    (amo_done_id),
+      .amo_done_data_o  (amo_done_data),
+      .amo_done_error_o (amo_done_error),
+      .events_i         (events),
+      .error_line_i     (error_line),
+      .init_done_i      (init_done),
+      .policy_o         (policy),
+      .threshold_o      (threshold),
+      .epoch_length_o   (epoch_length),
+      .budget_o         (budget),
+      .window_o         (window),
+      .low_mark_o       (low_mark),
+      .forced_enable_o  (forced_enable),
+      .forced_mode_o    (forced_mode),
+      .forced_base_o    (forced_base),
+      .forced_size_o    (forced_size),
+      .axi_awvalid_o    (axi_awvalid_o),
+      .axi_awready_i    (axi_awready_i),
+      .axi_awid_o       (axi_awid_o),
+      .axi_awaddr_o     (axi_awaddr_o),
+      .axi_awlen_o      (axi_awlen_o),
+      .axi_awsize_o     (axi_awsize_o),
+      .axi_awburst_o    (axi_awburst_o),
+      .axi_awcache_o    (axi_awcache_o),
+      .axi_awprot_o     (axi_awprot_o),
+      .axi_awatop_o     (axi_awatop_o),
+      .axi_wvalid_o     (axi_wvalid_o),
+      .axi_wready_i     (axi_wready_i),
+      .axi_wdata_o      (axi_wdata_o),
+      .axi_wstrb_o      (axi_wstrb_o),
+      .axi_wlast_o      (axi_wlast_o),
+      .axi_bvalid_i     (axi_bvalid_i),
+      .axi_bready_o     (axi_bready_o),
+      .axi_bid_i        (axi_bid_i),
+      .axi_bresp_i      (axi_bresp_i),
+      .axi_arvalid_o    (axi_arvalid_o),
+      .axi_arready_i    (axi_arready_i),
+      .axi_arid_o       (axi_arid_o),
+      .axi_araddr_o     (axi_araddr_o),
+      .axi_arlen_o      (axi_arlen_o),
+      .axi_arsize_o     (axi_arsize_o),
+      .axi_arburst_o    (axi_arburst_o),
+      .axi_arcache_o    (axi_arcache_o),
+      .axi_arprot_o     (axi_arprot_o),
+      .axi_rvalid_i     (axi_rvalid_i),
+      .axi_rready_o     (axi_rready_o),
+      .axi_rid_i        (axi_rid_i),
+      .axi_rdata_i      (axi_rdata_i),
+      .axi_rresp_i      (axi_rresp_i),
+      .axi_rlast_i      (axi_rlast_i),
+      .apb_psel_i       (apb_psel_i),
+      .apb_penable_i    (apb_penable_i),
+      .apb_pwrite_i     (apb_pwrite_i),
+      .apb_paddr_i      (apb_paddr_i),
+      .apb_pwdata_i     (apb_pwdata_i),
+      .apb_pstrb_i      (apb_pstrb_i),
+      .apb_pprot_i      (apb_pprot_i),
+      .apb_prdata_o     (apb_prdata_o),
+      .apb_pready_o     (apb_pready_o),
+      .apb_pslverr_o    (apb_pslverr_o),
+      .irq_o            (irq_o)
   );
+
+`ifndef SYNTHESIS
+  localparam int unsigned Tags = 1 << ReqTagWidth;
+  localparam int unsigned LinkCreditWidth = $clog2(Cfg.LinkCredits + 1);
+
+  // one response for every accepted request
+  logic [Tags-1:0] outstanding_q[Cfg.NumSm];
+  logic [LinkCreditWidth-1:0] link_credit_q[Cfg.NumSm];
+
+  for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_port_checks
+    logic accepted;
+    logic answered;
+
+    assign accepted = req_valid_i[sm] && req_ready_o[sm];
+    assign answered = rsp_valid_o[sm] && rsp_ready_i[sm];
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        outstanding_q[sm] <= '0;
+        link_credit_q[sm] <= LinkCreditWidth'(Cfg.LinkCredits);
+      end else begin
+        for (int unsigned tag = 0; tag < Tags; tag++) begin
+          if (answered && rsp_o[sm].tag == ReqTagWidth'(tag)) begin
+            outstanding_q[sm][tag] <= 1'b0;
+          end
+          if (accepted && req_i[sm].tag == ReqTagWidth'(tag)) begin
+            outstanding_q[sm][tag] <= 1'b1;
+          end
+        end
+        link_credit_q[sm] <= link_credit_q[sm] - LinkCreditWidth'(inv_valid_o[sm]) +
+            LinkCreditWidth'(inv_credit_i[sm]);
+      end
+    end
+
+    response_has_request :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      answered |-> outstanding_q[sm][rsp_o[sm].tag])
+    else
+      $error(
+          "bxw_top: response to sm %0d with tag %0d that is not outstanding",
+          sm,
+          $sampled(
+              rsp_o[sm].tag
+          )
+      );
+
+    invalidation_has_credit :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      inv_valid_o[sm] |-> link_credit_q[sm] != '0)
+    else $error("bxw_top: invalidation to sm %0d without a link credit", sm);
+  end
+
+  init_walks_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_n) tagpipe_init_done |-> share_init_done);
+`endif
 
 endmodule

@@ -44,8 +44,8 @@ module bxw_regs
 );
 
   localparam int unsigned WordIndexWidth = ApbAddrWidth - 2;
-  localparam int unsigned CounterWidth = 64;
   localparam int unsigned HalfWidth = 32;
+  localparam int unsigned StepWidth = SmIdWidth + 1;
   localparam int unsigned ErrorCountWidth = 16;
   localparam int unsigned IrqBits = 2;
   localparam int unsigned MinWindowLog = 12;
@@ -208,10 +208,14 @@ module bxw_regs
   logic [AddrWidth-1:0] error_address_q;
   logic clear_wb_error;
   logic clear_fill_error;
+  logic status_left;
   logic irq_q;
 
-  assign clear_wb_error   = write && index == word(RegErrStatus) && apb_pwdata_i[0];
+  assign clear_wb_error = write && index == word(RegErrStatus) && apb_pwdata_i[0];
   assign clear_fill_error = write && index == word(RegErrStatus) && apb_pwdata_i[1];
+
+  // an error in the cycle that clears the last status bit counts as the first error
+  assign status_left = (wb_error_q && !clear_wb_error) || (fill_error_q && !clear_fill_error);
 
   // a new error in the cycle of a clear leaves its bit set
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,7 +233,7 @@ module bxw_regs
       end else if (events_i.writeback_error && wb_error_count_q != '1) begin
         wb_error_count_q <= wb_error_count_q + 1'b1;
       end
-      if ((events_i.writeback_error || events_i.fill_error) && !wb_error_q && !fill_error_q) begin
+      if ((events_i.writeback_error || events_i.fill_error) && !status_left) begin
         error_address_q <= {error_line_i, LineOffsetWidth'(0)};
       end
       irq_q <= |({fill_error_q, wb_error_q} & irq_enable_q);
@@ -238,38 +242,56 @@ module bxw_regs
 
   assign irq_o = irq_q;
 
-  // counters
-  logic [CounterWidth-1:0] counter_q[Counters];
+  // counters, with the event counts registered to keep the adds off the event logic
+  logic [StepWidth-1:0] counter_step[Counters];
+  logic [StepWidth-1:0] step_q[Counters];
+  logic [HalfWidth-1:0] low_q[Counters];
+  logic [HalfWidth-1:0] high_q[Counters];
+  logic carry_q[Counters];
   logic [HalfWidth-1:0] snapshot_q[Counters];
-  logic [SmIdWidth:0] counter_step[Counters];
+  logic capture_q[Counters];
+  logic [HalfWidth:0] low_sum[Counters];
   logic counter_clear;
+  logic low_read[Counters];
 
-  assign counter_step[0] = (SmIdWidth + 1)'(events_i.hit);
-  assign counter_step[1] = (SmIdWidth + 1)'(events_i.miss);
+  assign counter_step[0] = StepWidth'(events_i.hit);
+  assign counter_step[1] = StepWidth'(events_i.miss);
   assign counter_step[2] = events_i.back_inv;
-  assign counter_step[3] = (SmIdWidth + 1)'(events_i.victim_kept);
-  assign counter_step[4] = (SmIdWidth + 1)'(events_i.victim_dropped);
-  assign counter_step[5] = (SmIdWidth + 1)'(events_i.writeback);
-  assign counter_clear = write && index == word(RegCtrl) && apb_pwdata_i[0];
+  assign counter_step[3] = StepWidth'(events_i.victim_kept);
+  assign counter_step[4] = StepWidth'(events_i.victim_dropped);
+  assign counter_step[5] = StepWidth'(events_i.writeback);
+  assign counter_clear   = write && index == word(RegCtrl) && apb_pwdata_i[0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Counters; i++) begin
-        counter_q[i]  <= '0;
+  for (genvar i = 0; i < Counters; i++) begin : g_counter
+    assign low_read[i] = read && in_counters && !counter_high && counter_index == 3'(i);
+    assign low_sum[i]  = {1'b0, low_q[i]} + (HalfWidth + 1)'(step_q[i]);
+
+    // the carry out of the low half is registered, so the high half lags one cycle. a COUNTER_LO
+    // read arms the snapshot, which is taken from the high half on the next edge, once the carry
+    // pending at the read has been added; no access phase can fall on that edge
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        step_q[i] <= '0;
+        low_q[i] <= '0;
+        carry_q[i] <= 1'b0;
+        high_q[i] <= '0;
+        capture_q[i] <= 1'b0;
         snapshot_q[i] <= '0;
-      end
-    end else if (counter_clear) begin
-      for (int i = 0; i < Counters; i++) begin
-        counter_q[i]  <= '0;
+      end else if (counter_clear) begin
+        step_q[i] <= '0;
+        low_q[i] <= '0;
+        carry_q[i] <= 1'b0;
+        high_q[i] <= '0;
+        capture_q[i] <= 1'b0;
         snapshot_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < Counters; i++) begin
-        counter_q[i] <= counter_q[i] + CounterWidth'(counter_step[i]);
-      end
-      for (int i = 0; i < Counters; i++) begin
-        if (read && in_counters && !counter_high && counter_index == 3'(i)) begin
-          snapshot_q[i] <= counter_q[i][CounterWidth-1:HalfWidth];
+      end else begin
+        step_q[i] <= counter_step[i];
+        low_q[i] <= low_sum[i][HalfWidth-1:0];
+        carry_q[i] <= low_sum[i][HalfWidth];
+        high_q[i] <= high_q[i] + HalfWidth'(carry_q[i]);
+        capture_q[i] <= low_read[i];
+        if (capture_q[i]) begin
+          snapshot_q[i] <= high_q[i];
         end
       end
     end
@@ -292,7 +314,7 @@ module bxw_regs
     end else if (in_counters) begin
       for (int i = 0; i < Counters; i++) begin
         if (counter_index == 3'(i)) begin
-          read_data = counter_high ? snapshot_q[i] : counter_q[i][HalfWidth-1:0];
+          read_data = counter_high ? snapshot_q[i] : low_q[i];
         end
       end
     end else begin
@@ -337,6 +359,13 @@ module bxw_regs
   // zero wait states and errors only in the access phase
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 apb_pready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pslverr_o |-> access);
+
+  // no access phase falls on the edge that takes a snapshot
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read && in_counters && !counter_high |=> !access);
+
+  // at most one invalidation per sm and cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) events_i.back_inv <= StepWidth'(Cfg.NumSm));
 
   // the interrupt follows the enabled status one cycle later
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 irq_o == $past(

@@ -1,0 +1,2 @@
+../../../rtl/common/bxw_pkg.sv
+../../../rtl/bxw_regs.sv

@@ -50,8 +50,9 @@ synth:
 	$(call need,SYNTH_RUN,tools/tools.mk)
 	$(SYNTH_RUN) rtl/bxw_large.f $(SDC) $(BUILD_DIR)/synth
 
+# MUTANT_ARGS may limit the parallel builds, as in --jobs 2
 mutants:
-	python3 dv/mutants/run.py --joined
+	python3 dv/mutants/run.py --joined --out $(BUILD_DIR)/mutants $(MUTANT_ARGS)
 
 ifeq ($(wildcard dv/dv.mk),)
 .PHONY: test

@@ -2,6 +2,8 @@
 import argparse
 import csv
 import os
+import queue
+import re
 import shutil
 import subprocess
 import sys
@@ -13,16 +15,23 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 TEST_LIST = ROOT / "dv" / "tests" / "tests.txt"
-OUT = ROOT / "build" / "mutants"
+UNIT_LIST = ROOT / "dv" / "unit" / "units.txt"
+# mutants change only rtl/, so every copy compiles the harness from here and keeps its objects
+HARNESS = ROOT / "dv" / "harness"
 MAX_WAIVERS = 2
 
-# names from dv.mk: the simulation model of one build and the test target
+# names from dv.mk: the simulation model of one build and the test targets
 DV_BUILD = "build/dv"
 MODEL_TARGET = DV_BUILD + "/{build}/Vbxw_tb"
 TEST_TARGET = "test-{build}"
+UNIT_TARGET = "test-units-{build}"
+PROOF = "equivalence"
+ASSIGNED = re.compile(r"^(?:assign\s+)?([A-Za-z_]\w*)")
+RUNNER_LINE = re.compile(r"^(pass|known|FAIL)\s+(\S+)\s+(\S+)\s+([0-9.]+) s\s*(.*)$")
 
-# the runner's own limit stays out of reach, so only this script times a test
-RUNNER_TIMEOUT = 1000000
+# a mutant run may take this many times the unchanged run, plus the margin, before it is stopped
+SLOWDOWN = 4
+MARGIN = 20
 
 
 def read_table():
@@ -45,14 +54,15 @@ def known_issues():
             if line.strip() and not line.startswith("#")}
 
 
-def listed_tests():
-    tests = {}
-    if TEST_LIST.is_file():
-        for line in TEST_LIST.read_text().splitlines():
+def listed(path, width):
+    """Rows of a test or bench list by name, as their fields."""
+    rows = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
             fields = line.split("#", 1)[0].split()
-            if len(fields) == 3:
-                tests[fields[0]] = (fields[1], int(fields[2]))
-    return tests
+            if len(fields) == width:
+                rows[fields[0]] = fields
+    return rows
 
 
 def code_of(raw):
@@ -60,9 +70,12 @@ def code_of(raw):
 
 
 def copy_tree(folder):
-    if folder.exists():
-        shutil.rmtree(folder)
-    shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns(".git", "build"), symlinks=True)
+    """Copy the sources over the tree; its build folder stays, so a later build can reuse it."""
+    shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns(".git", "build"), symlinks=True, dirs_exist_ok=True)
+
+
+def shown(path):
+    return os.path.relpath(path, ROOT)
 
 
 def apply(row, folder):
@@ -99,45 +112,195 @@ def make(folder, words, log, timeout):
     return result.returncode
 
 
-def split_test(entry, default_build):
-    """A test entry may name its build, as in large:review_r9_dirty_stream."""
-    build, _, test = entry.rpartition(":")
-    return (build or default_build), test
+def runner_lines(log, start):
+    """Result lines that the test runner printed into the log after offset start."""
+    with open(log, errors="replace") as stream:
+        stream.seek(start)
+        return [found.groups() for found in map(RUNNER_LINE.match, stream.read().splitlines()) if found]
 
 
-def run_one(name, row, entry, args):
-    """Build the copy and run one test; return one of passed, failed, not built, timed out, line gone."""
-    build, test = split_test(entry, args.build)
-    folder = OUT / name
-    tree = folder / "tree"
-    start = time.monotonic()
+class Plan:
+    """Where each entry of the table's test column runs: a top-level test or a unit bench, and its build."""
+
+    def __init__(self, default_build):
+        self.default_build = default_build
+        self.tests = listed(TEST_LIST, 3)
+        self.units = listed(UNIT_LIST, 7)
+
+    def resolve(self, entry):
+        build, _, name = entry.rpartition(":")
+        build = build or self.default_build
+        if name == PROOF:
+            return build, name, "proof"
+        if name in self.tests:
+            return build, name, "test"
+        if name in self.units:
+            if build not in self.units[name][4].split(","):
+                raise ValueError(f"bench {name} does not run in the {build} build")
+            return build, name, "unit"
+        raise ValueError(f"{name} is in neither {TEST_LIST.relative_to(ROOT)} nor {UNIT_LIST.relative_to(ROOT)}")
+
+    def write_lists(self, folder, name, kind, limit):
+        """One-row lists for the runner; the limit replaces the listed time-out."""
+        tests = folder / "tests.txt"
+        units = folder / "units.txt"
+        tests.write_text("")
+        units.write_text("")
+        if kind == "test":
+            seed = self.tests[name][1]
+            tests.write_text(f"{name} {seed} {limit}\n")
+        else:
+            fields = list(self.units[name])
+            fields[6] = str(limit)
+            units.write_text(" ".join(fields) + "\n")
+        (folder / "known.txt").write_text("")
+        return [f"DV_BUILD={DV_BUILD}", f"DV_TESTS={tests}", f"DV_UNITS={units}", f"DV_KNOWN={folder / 'known.txt'}",
+                f"DV_HARNESS_DIR={HARNESS}", "DV_UNIT_BUILDS=", "DV_RUN_ARGS=--first-error"]
+
+    def listed_limit(self, name, kind):
+        return int(self.tests[name][2] if kind == "test" else self.units[name][6])
+
+
+def prepare(folder, tree, row):
+    """Copy the sources into the tree and apply the fault; return a note."""
+    folder.mkdir(parents=True, exist_ok=True)
     copy_tree(tree)
-    log = folder / "run.log"
-    log.unlink(missing_ok=True)
-    note = ""
-    if row is not None:
-        try:
-            note = apply(row, tree)
-        except ValueError as error:
-            return "line gone", str(error)
+    (folder / "run.log").unlink(missing_ok=True)
+    return apply(row, tree) if row is not None else ""
 
-    seed, limit = listed_tests()[test]
-    (folder / "tests.txt").write_text(f"{test} {seed} {RUNNER_TIMEOUT}\n")
-    (folder / "known.txt").write_text("")
-    settings = [f"DV_BUILD={DV_BUILD}", f"DV_JOBS={args.model_jobs}", f"DV_TESTS={folder / 'tests.txt'}",
-                f"DV_KNOWN={folder / 'known.txt'}"]
 
-    status = make(tree, [*settings, MODEL_TARGET.format(build=build)], log, args.build_timeout)
+def build_model(tree, build, log, args):
+    # the model is always rebuilt; the harness objects of the tree's last build are kept when they are current
+    target = MODEL_TARGET.format(build=build)
+    (tree / target).unlink(missing_ok=True)
+    words = [f"DV_BUILD={DV_BUILD}", f"DV_JOBS={args.model_jobs}", f"DV_HARNESS_DIR={HARNESS}", target]
+    status = make(tree, words, log, args.build_timeout)
     if status is None:
-        return "timed out", f"build took over {args.build_timeout} s"
+        return f"build took over {args.build_timeout} s"
     if status != 0:
-        return "not built", f"see {log.relative_to(ROOT)}"
-    timeout = 2 * limit + 60
-    status = make(tree, [*settings, TEST_TARGET.format(build=build)], log, timeout)
-    if status is None:
-        return "timed out", f"test took over {timeout} s"
-    shutil.rmtree(tree / "build", ignore_errors=True)
-    return ("passed" if status == 0 else "failed"), f"{note} {time.monotonic() - start:.0f} s".strip()
+        return f"does not build, see {shown(log)}"
+    return ""
+
+
+def run_entry(plan, tree, folder, build, name, kind, limit, log):
+    """Run one test or bench through make; return (state, seconds, reason) with state pass, fail or hung."""
+    settings = plan.write_lists(folder, name, kind, limit)
+    target = (TEST_TARGET if kind == "test" else UNIT_TARGET).format(build=build)
+    start = log.stat().st_size if log.exists() else 0
+    status = make(tree, [*settings, target], log, limit + 120)
+    lines = [line for line in runner_lines(log, start) if line[2] == name and line[1] == build]
+    if status is None or len(lines) != 1:
+        return "error", 0.0, "the runner gave no result" if status is not None else "the runner hung"
+    state, _, _, seconds, reason = lines[0]
+    seconds = float(seconds)
+    if state == "pass" and status == 0:
+        return "pass", seconds, ""
+    if "timed out" in reason:
+        return "hung", seconds, reason
+    return "fail", seconds, reason
+
+
+def baseline(plan, build, entries, args):
+    """Run every needed test and bench of one build on the unchanged design."""
+    folder = args.out / f"baseline-{build}"
+    log = folder / "run.log"
+    outcome = {}
+    tree = folder / "tree"
+    prepare(folder, tree, None)
+    problem = ""
+    if any(kind == "test" for _, kind in entries):
+        problem = build_model(tree, build, log, args)
+    for name, kind in sorted(entries):
+        if problem and kind == "test":
+            outcome[name] = ("error", 0.0, problem)
+            continue
+        outcome[name] = run_entry(plan, tree, folder, build, name, kind, plan.listed_limit(name, kind), log)
+    shutil.rmtree(tree, ignore_errors=True)
+    return outcome
+
+
+def prove(tree, row, build, folder, log):
+    """Prove the changed module equal to the original, its changed register left unmatched."""
+    module = Path(row["file"]).stem
+    signal = ASSIGNED.match(row["old"])
+    if not signal:
+        return False, "no assigned signal in the old text"
+    sides = []
+    for side, root in (("gold", ROOT), ("gate", tree)):
+        sides += [f"[{side}]", f"read_slang -D SYNTHESIS -F {root}/rtl/bxw_{build}.f --top {module}",
+                  f"prep -top {module}", ""]
+    # k-induction, so the proof is unbounded and depth is only the induction length
+    config = folder / "equivalence.eqy"
+    config.write_text("\n".join(sides + ["[match *]", f"gold-nomatch {signal.group(1)}",
+                                          f"gate-nomatch {signal.group(1)}", "", "[strategy sby]", "use sby",
+                                          "depth 10", "engine smtbmc bitwuzla", ""]))
+    work = folder / "equivalence"
+    shutil.rmtree(work, ignore_errors=True)
+    with open(log, "a") as stream:
+        stream.write(f"$ eqy -f {config} -d {work}\n")
+        stream.flush()
+        try:
+            result = subprocess.run(["eqy", "-f", str(config), "-d", str(work)], stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, text=True, timeout=1200)
+        except (OSError, subprocess.TimeoutExpired) as error:
+            stream.write(f"{error}\n")
+            return False, f"the proof did not run ({type(error).__name__})"
+        stream.write(result.stdout)
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout:
+        return True, ""
+    return False, f"not proved, see {shown(log)}"
+
+
+def mutant(plan, row, baselines, args):
+    """Build a copy with the fault in a free slot and run its test; return (verdict, detail, killed, failure)."""
+    slot = args.slots.get()
+    try:
+        return mutant_in(plan, row, baselines, args, slot)
+    finally:
+        args.slots.put(slot)
+
+
+def mutant_in(plan, row, baselines, args, tree):
+    started = time.monotonic()
+    build, name, kind = plan.resolve(row["test"])
+    folder = args.out / row["id"]
+    log = folder / "run.log"
+    try:
+        note = prepare(folder, tree, row)
+    except ValueError as error:
+        return "line gone, not a kill", str(error), False, True
+
+    if kind == "proof":
+        proved, reason = prove(tree, row, build, folder, log)
+        detail = f"{note} {time.monotonic() - started:.0f} s".strip()
+        if proved:
+            return "proved equivalent", detail, False, False
+        return "equivalence not proved", f"{detail}, {reason}", False, True
+
+    # the build goes ahead while the baselines run; only the test waits for them
+    problem = build_model(tree, build, log, args) if kind == "test" else ""
+    base_state, base_seconds, base_reason = baselines[build].result()[name]
+    if name in args.blocked:
+        return "invalid: its test is a known issue", "", False, True
+    if base_state != "pass":
+        return f"invalid: the test fails on the unchanged design ({base_reason})", "", False, True
+    if problem:
+        return "not built, not a kill", problem, False, True
+    limit = min(plan.listed_limit(name, kind), int(SLOWDOWN * base_seconds) + MARGIN)
+    state, _, reason = run_entry(plan, tree, folder, build, name, kind, limit, log)
+
+    detail = f"{note} {time.monotonic() - started:.0f} s".strip()
+    if state == "fail":
+        return "killed", f"{detail}, {reason[:80]}", True, False
+    # only the testbench's cycle watchdog counts; a wall-clock time-out is no kill
+    if state == "hung":
+        hung = f"{detail}, over {limit} s where the unchanged design took {base_seconds:.1f} s"
+        return "timed out, not a kill", hung, False, True
+    if state == "pass":
+        if row["waiver"].strip():
+            return "survived, waived", detail, False, False
+        return "survived", detail, False, True
+    return "error, not a kill", f"{detail}, {reason}", False, True
 
 
 def main():
@@ -145,10 +308,14 @@ def main():
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--joined", action="store_true", help="run every row marked joined")
     parser.add_argument("--build", default="small", choices=["small", "large"])
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=0, help="mutants built at once, by default the cores over two")
+    parser.add_argument("--model-jobs", type=int, default=2, help="compile jobs of one build")
     parser.add_argument("--build-timeout", type=int, default=1200)
-    parser.add_argument("--test-timeout", type=int, default=600)
+    parser.add_argument("--out", default=str(ROOT / "build" / "mutants"))
     args = parser.parse_args()
+    args.out = Path(args.out).resolve()
+    cores = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else (os.cpu_count() or 2)
+    args.jobs = args.jobs or max(1, cores // args.model_jobs)
 
     rows = read_table()
     waivers = [row for row in rows if row["waiver"].strip()]
@@ -162,52 +329,53 @@ def main():
         print("mutants: no joined rows in the table, nothing was run")
         return
 
-    unknown = {split_test(row["test"], args.build)[1] for row in chosen} - set(listed_tests())
-    if unknown:
-        sys.exit(f"FAIL: tests not in {TEST_LIST.relative_to(ROOT)}: {' '.join(sorted(unknown))}")
+    plan = Plan(args.build)
+    needed = {}
+    for row in chosen:
+        try:
+            build, name, kind = plan.resolve(row["test"])
+        except ValueError as error:
+            sys.exit(f"FAIL: {row['id']}: {error}")
+        if kind != "proof":
+            needed.setdefault(build, set()).add((name, kind))
 
     # a kill only counts where the same test passes on the unchanged design
-    blocked = known_issues()
-    tests = sorted({row["test"] for row in chosen})
-    args.model_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+    args.blocked = known_issues()
+    args.model_jobs = max(1, args.model_jobs)
+    started = time.monotonic()
+    args.out.mkdir(parents=True, exist_ok=True)
+    # each slot is a copy of the tree that one worker reuses, so its builds are incremental
+    args.slots = queue.Queue()
+    slots = [args.out / f"slot-{index}" for index in range(args.jobs)]
+    for slot in slots:
+        args.slots.put(slot / "tree")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = {test: pool.submit(run_one, f"baseline-{test.replace(':', '-')}", None, test, args)
-                    for test in tests}
-        runs = {row["id"]: pool.submit(run_one, row["id"], row, row["test"], args) for row in chosen}
-        outcome = {test: future.result() for test, future in baseline.items()}
+        baselines = {build: pool.submit(baseline, plan, build, entries, args) for build, entries in needed.items()}
+        runs = {row["id"]: pool.submit(mutant, plan, row, baselines, args) for row in chosen}
         results = {key: future.result() for key, future in runs.items()}
+    for slot in slots:
+        shutil.rmtree(slot, ignore_errors=True)
 
     failures = 0
     killed = 0
+    proved = 0
     lines = []
     for row in chosen:
-        status, detail = results[row["id"]]
-        base_status, base_detail = outcome[row["test"]]
-        if split_test(row["test"], args.build)[1] in blocked:
-            verdict = "invalid: its test is a known issue"
-        elif base_status != "passed":
-            verdict = f"invalid: the test {base_status} on the unchanged design ({base_detail})"
-        elif status == "failed":
-            verdict = "killed"
-        elif status == "passed":
-            verdict = "survived, waived" if row["waiver"].strip() else "survived"
-        else:
-            verdict = f"{status}, not a kill"
-        if verdict == "killed":
-            killed += 1
-        elif verdict != "survived, waived":
-            failures += 1
+        verdict, detail, kill, failure = results[row["id"]]
+        killed += kill
+        failures += failure
+        proved += verdict == "proved equivalent"
         lines.append((row["id"], row["unit"], row["test"], verdict, detail))
 
-    OUT.mkdir(parents=True, exist_ok=True)
-    with open(OUT / "results.csv", "w", newline="") as stream:
+    with open(args.out / "results.csv", "w", newline="") as stream:
         writer = csv.writer(stream, lineterminator="\n")
         writer.writerow(["id", "unit", "test", "verdict", "detail"])
         writer.writerows(lines)
     for line in lines:
         print("{:6} {:8} {:28} {:40} {}".format(*line))
-    print(f"killed {killed} of {len(chosen)} mutants (the {args.build} build unless a row names one)")
-    print(f"mutants: {killed} passed, {failures} failed")
+    print(f"killed {killed} and proved {proved} equivalent of {len(chosen)} mutants (the {args.build} build unless "
+          f"a row names one), {args.jobs} at once, {time.monotonic() - started:.0f} s")
+    print(f"mutants: {killed + proved} passed, {failures} failed")
     sys.exit(1 if failures else 0)
 
 

@@ -198,6 +198,18 @@ index is always used. The tag of a request must differ from the tags of every
 other outstanding request (accepted and not yet answered) of its SM. The slice
 does not check it.
 
+Each SM port has a queue of two requests. The SMs are served round-robin, eight
+SMs to a group and the groups in turn, and a request that has waited 65 cycles
+at the head of its SM's queue goes ahead of every head that has waited less. A
+request at the head of its SM's queue is therefore accepted into the slice
+within 97 cycles in which the slice takes a new request, 65 cycles to the age
+escape and then at most eight turns of its group, each within four such cycles
+(73 cycles in the small build, which has one group). Seen at the ports, while
+every SM presents reads that hit and every response port is ready, each SM has
+a request accepted at least once in every 100 cycles. After a stall of the
+request ports, for example while a response port is held not ready, the count
+starts at the first acceptance on any port.
+
 Scopes
 ~~~~~~
 
@@ -208,7 +220,7 @@ in the slice. System scope differs as follows:
   delivered untracked without a hint and never drops a sector.
 * A system-scope store is also written through to memory.
 * A system-scope atomic is performed by memory as an AXI5 atomic.
-* A victim fill ignores its scope.
+* A victim fill ignores its scope, apart from the reserved value below.
 
 A request of any kind with ``ScopeRsvd`` gets a ``StatusBadRequest`` response
 and is not performed.
@@ -453,7 +465,12 @@ atomic updates it, whatever the policy, so a switch to adaptive uses the
 history already gathered. Victim fills do not update it. Each entry holds a
 bitmap of the SMs that accessed the region in the current monitor epoch, a
 two-bit saturating count of low-sharing epochs, and the mode. The monitor
-epoch is ``EPOCH_LENGTH`` cycles long and independent of the victim epoch.
+epoch is ``EPOCH_LENGTH`` cycles long and independent of the victim epoch. The
+first monitor epoch starts when the slice leaves reset, and each monitor epoch
+lasts the value that ``EPOCH_LENGTH`` holds in its first cycle. Monitor epochs
+are numbered modulo 2\ :sup:`32`, so an entry left untouched for 2\ :sup:`32`
+epochs or a little longer can be evaluated wrongly. This affects the mode
+only.
 
 An entry is evaluated when it is next touched after its monitor epoch has
 ended. The degree of the finished epoch is the number of bits set in the
@@ -724,7 +741,9 @@ prefers lines without sharers. ``LOW_MARK`` affects performance only.
 
 ``ERR_ADDR`` holds the byte address of the line of the first error, with bits
 [6:0] zero. It is loaded by an error that occurs while ``ERR_STATUS[1:0]`` is
-zero, and it holds until both bits have been cleared. ``irq_o`` is high while
+zero, and it holds until both bits have been cleared. An error in the cycle of
+the write that clears the last set bit counts as occurring while both bits are
+zero, so it loads ``ERR_ADDR``. ``irq_o`` is high while
 an ``ERR_STATUS`` bit and its ``IRQ_ENABLE`` bit are both set. It is
 registered, so it follows a change of either register one cycle later.
 

@@ -490,3 +490,50 @@ Additional signals
      - ``mark_valid``, ``mark_line`` (T3), ``check_line``, ``check_epoch``
        (T3), with ``check_drop`` back
      - Victim write filters.
+
+Invariants
+----------
+
+The seven invariants of the slice are checked in every simulation by
+concurrent assertions in the units that hold the state. Each invariant is
+split into local properties whose conjunction implies it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Assertions
+   * - A copy delivered tracked stays in the sharer vector of a resident line
+       until its invalidation is acknowledged
+     - ``tracked_read_is_sharer`` and ``tracked_descriptor_is_sharer`` (a
+       tracked delivery sets the SM in the new word), ``sharers_leave_only_into_a_job``
+       (bits leave a way only into a job command for that line),
+       ``a_ack_expected`` and ``a_free_only_dead`` (a job bit is cleared only
+       by the acknowledge of that SM, and a job is freed only when empty)
+   * - A store or atomic to a tracked line is acknowledged only after every
+       other sharer has acknowledged its invalidation
+     - ``shared_write_is_held`` (the response is held on the job),
+       ``a_release_ready`` (a held slot is released only after its job died),
+       ``a_merge_live_same_line``
+   * - No frame is refilled until all invalidations for its previous line are
+       acknowledged
+     - ``shared_victim_waits`` (an allocation whose victim had sharers or a
+       live job waits on it), ``a_ar_jobs_clear`` and ``a_ar_head_jobs_clear``
+       (the AR of an MSHR leaves only with both waits clear),
+       ``a_victim_wait_cleared``
+   * - A victim fill never overwrites newer data
+     - ``kept_fill_is_safe`` (a kept fill writes only an invalid sector, with
+       the filters clear and no MSHR, tracker entry, inv pending or live job)
+   * - Every request gets exactly one response
+     - ``response_has_request`` in the top (per SM and tag), ``targets_complete``
+       and ``injected_ops_never_replay``, ``a_gone_once_used`` (a held slot
+       answers once). The harness checks at the end of every test that
+       nothing is outstanding.
+   * - No SM receives more invalidations than its budget in any window
+     - ``a_send_needs_credit_and_token``, ``a_window_budget`` (a shadow count
+       per SM and window), ``a_token_bound``
+   * - Invalidations never wait on the request channel
+     - ``a_progress`` (an SM with a pending invalidation, a credit and a
+       token is sent one in the next cycle) and ``invalidation_has_credit``
+       in the top. The invalidation outputs depend only on the job table,
+       credits and tokens.

@@ -138,24 +138,109 @@ a replayed request leaves T3 without being replayed again.
 MSHR life
 ---------
 
-1. Allocated at T3 with its frame and first target.
+1. Allocated at T3 with its frame and first target. The entry also waits for
+   a drain of ``bxw_data`` (see below).
 2. The AXI read (ARID = MSHR index, full-line INCR burst) is issued once the
    victim readout into the write-back buffer is complete and the write tracker
    holds no write for the line.
 3. R beats are written into the frame through the fill port of ``bxw_data``.
-   Sectors that were valid at allocation are skipped.
+   Sectors that were valid at allocation are skipped. A beat is taken from the
+   R queue only after the drain of its entry has ended, so a beat that comes
+   earlier holds the R channel.
 4. After the last beat the entry is closed, so later requests for the line are
    replayed. One cycle later the target word is read and the fill-done
-   operation is injected. Its ``req.data`` field carries one ``fill_target_t``
+   operation is prepared. Its ``req.data`` field carries one ``fill_target_t``
    for every read target that precedes the first store or atomic (all targets
-   when the fill ended in an error), and ``read_sms`` holds their SMs.
+   when the fill ended in an error), and ``read_sms`` holds their SMs. The
+   pass is offered to T1 at once unless ``bxw_data`` reports a backlog
+   (``cmd_busy``), in which case it waits until the backlog clears or for 16
+   cycles, whichever comes first. A pass that has been offered stays offered.
 5. At T3 the fill-done pass sends one ``DataFillDone`` command that carries
    those descriptors on to ``bxw_data``, which expands it into one bank read
    (or one error response) per descriptor, in order with every other command.
    Every remaining target is then injected, one per cycle and in arrival
-   order, as an ``OpTarget`` operation with its pool data. The operation that
-   ends the MSHR (the last target, or the fill-done pass when nothing
-   remains) carries ``last``.
+   order, as an ``OpTarget`` operation with its pool data. Targets never wait
+   for the backlog flag. The operation that ends the MSHR (the last target, or
+   the fill-done pass when nothing remains) carries ``last``.
+
+A frame taken as a victim can still have reads of its old line queued in
+``bxw_data``, since a clean victim needs no readout, and a fill must not
+overtake them. ``bxw_mshr`` therefore asks for drains. It raises
+``drain_start`` for one cycle when no drain runs and some entry was allocated
+since the last start. ``bxw_data`` then loads, for each bank, the number of
+commands that were accepted before that cycle and have not yet issued at the
+bank, counts them down as the bank issues, and raises ``drain_done`` for one
+cycle when all four counts are zero. Banks issue in order, so every command
+accepted before the start has reached its bank by then. Every entry allocated
+before the start may take beats after ``drain_done``, and an entry allocated
+while a drain runs waits for the next one. A drain lasts a few cycles, far
+less than any memory latency, which is why the wait is placed on the beats
+and not on the read.
+
+``cmd_busy`` is true while two or more commands wait behind the head of the
+``bxw_data`` command queue. A fill-done pass keeps the head busy for one
+cycle per descriptor, and at most three passes are between T1 and the queue,
+so held-back passes keep the queue below the freeze threshold. The tag
+pipeline then goes on serving requests while descriptors are expanded, instead
+of freezing whole.
+
+Streaming bound
+---------------
+
+The four-sectors-per-line stream (each SM reads the four sectors of a fresh
+line one after the other, 24 requests outstanding per SM, 400-cycle memory)
+costs five tag pipeline passes per line: the allocation by the first sector,
+one append for each of the other three, and the fill-done pass, which serves
+all four read targets. No target is injected and no request is replayed. The
+bound is the smallest of the limits below, in R beats per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Large
+     - Small
+   * - Tag pipeline, one pass per cycle, five passes per line
+     - 4/5 = 0.80
+     - 8/5 = 1.60
+   * - AXI R channel, one beat per cycle
+     - 1.00
+     - 1.00
+   * - ``bxw_data``, one descriptor and one response per cycle, four per line
+     - 4/4 = 1.00
+     - 8/4 = 2.00
+   * - MSHRs held about 420 cycles from allocation to free
+     - 128 x 4 / 420 = 1.22
+     - 64 x 8 / 420 = 1.22
+   * - Lines the SMs keep outstanding (24 requests each) over the round trip
+     - 192 x 4 / 429 = 1.79
+     - 48 x 8 / 433 = 0.89
+   * - Bound
+     - 0.80
+     - 0.89
+   * - Measured (seed 34)
+     - 0.802
+     - 0.846
+
+The round trip is counted from the first request of a line at the SM port to
+its fourth response at the port, with no queueing: 5 cycles to T3, 5 from the
+allocation to AR, 400 in memory, one cycle per beat, 3 from the last beat to
+the close, 5 from the close to the fill-done pass at T3, and 7 from there to
+the fourth response. That is 425 cycles plus the beats of the line.
+
+The large build is limited by the tag pipeline and reaches it. The small
+build is limited by the stream's own outstanding requests (Little's law), not
+by the slice. Its figure stays below that bound because the memory model
+interleaves the beats of ready bursts at random, which spreads the eight
+beats of a line over about 23 cycles instead of 8 and lengthens the round
+trip by about 20 cycles.
+
+The performance test fails when the figure falls below the bound less a
+margin of 0.03 where the tag pipeline is the limit (large, 0.77) and 0.07
+where the outstanding requests are (small, 0.82). Without merging, when every
+further sector is replayed until its line is filled, the figure falls below
+0.1 in both builds. Without the hold-back of fill-done passes the large build
+falls to 0.75.
 
 With nothing else in the pipeline and the response ports ready, the entry
 closes 2 cycles after the last R beat, and the fill-done pass is injected 5

@@ -14,6 +14,7 @@ module bxw_data
     input  logic      cmd_valid_i,
     input  data_cmd_t cmd_i,
     output logic      cmd_almost_full_o,
+    output logic      cmd_busy_o,
 
     // fill writes from the mshr
     input  logic        fill_valid_i,
@@ -26,6 +27,10 @@ module bxw_data
     input  logic                         wb_write_ready_i,
     output logic                         readout_done_valid_o,
     output logic      [MaxWbIdWidth-1:0] readout_done_wb_o,
+
+    // drain of the commands accepted before a read is issued
+    input  logic drain_start_i,
+    output logic drain_done_o,
 
     // responses to the router
     output logic                 rsp_valid_o,
@@ -53,6 +58,8 @@ module bxw_data
   // in flight, so eight entries of slack cover it with two to spare
   localparam int unsigned CmdDepth = 16;
   localparam int unsigned CmdSlack = 8;
+  localparam int unsigned CmdBusy = 2;
+  localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1);
 
   // command queue and head register
   data_cmd_t head;
@@ -65,9 +72,8 @@ module bxw_data
   logic cmd_full;
   logic cmd_empty;
   logic cmd_pop;
+  logic [CmdCountWidth-1:0] cmd_count;
 
-  // unused count and flag outputs of the queue
-  // verilator lint_off PINCONNECTEMPTY
   bxw_fifo #(
       .T         (data_cmd_t),
       .Depth     (CmdDepth),
@@ -81,10 +87,12 @@ module bxw_data
       .pop_i        (queue_to_head),
       .data_o       (queue_head),
       .empty_o      (cmd_empty),
-      .count_o      (),
+      .count_o      (cmd_count),
       .almost_full_o(cmd_almost_full_o)
   );
-  // verilator lint_on PINCONNECTEMPTY
+
+  // backlog for the mshr, which then holds back fill-done passes
+  assign cmd_busy_o = 32'(cmd_count) >= CmdBusy;
 
   // The head is held in a register so that dispatch and the bank ports start
   // from flops. A command that finds the queue empty goes straight to the free
@@ -271,18 +279,10 @@ module bxw_data
   end
 
   // fill port
-  // A fill may overwrite a frame whose old line still has commands queued
-  // here (a clean victim needs no readout), so a fill first waits until every
-  // operation that was pending at its bank when it arrived has issued. Banks
-  // issue in order, so counting those operations down is enough.
   logic [Lanes-1:0] fill_lanes;
   logic [Banks-1:0] fill_blocked;
   logic [SectorIdxWidth-1:0] fill_bank;
   logic live_q;
-  logic fence_active_q;
-  logic [PendingWidth-1:0] fence_count_q;
-  logic [SectorIdxWidth-1:0] fence_bank_q;
-  logic fence_clear;
   logic fill_take;
 
   always_comb begin
@@ -292,26 +292,57 @@ module bxw_data
   end
 
   assign fill_bank = fill_i.sector;
-  assign fence_clear = fence_active_q ? fence_count_q == '0 : pending_q[fill_bank] == '0;
-  assign fill_ready_o = live_q && fence_clear && !fill_blocked[fill_bank];
+  assign fill_ready_o = live_q && !fill_blocked[fill_bank];
   assign fill_take = fill_valid_i && fill_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= 1'b0;
-      fence_active_q <= 1'b0;
-      fence_count_q <= '0;
-      fence_bank_q <= '0;
     end else begin
       live_q <= 1'b1;
-      if (fill_take) begin
-        fence_active_q <= 1'b0;
-      end else if (fill_valid_i && live_q && !fence_active_q) begin
-        fence_active_q <= 1'b1;
-        fence_count_q  <= pending_q[fill_bank] - PendingWidth'(issued[fill_bank]);
-        fence_bank_q   <= fill_bank;
-      end else if (fence_active_q && fence_count_q != '0) begin
-        fence_count_q <= fence_count_q - PendingWidth'(issued[fence_bank_q]);
+    end
+  end
+
+  // drain for bxw_mshr
+  // A fill may overwrite a frame whose old line still has commands queued here
+  // (a clean victim needs no readout), so bxw_mshr lets the beats of an entry
+  // through only after a drain that started after its allocation has ended. A
+  // drain counts down the commands that were pending at each bank when it
+  // started. Banks issue in order, so all of them have issued once every count
+  // is zero.
+  logic drain_active_q;
+  logic [PendingWidth-1:0] drain_count_q[Banks];
+  logic drain_clear;
+
+  always_comb begin
+    drain_clear = 1'b1;
+    for (int b = 0; b < Banks; b++) begin
+      if (drain_count_q[b] != '0) begin
+        drain_clear = 1'b0;
+      end
+    end
+  end
+
+  assign drain_done_o = drain_active_q && drain_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_active_q <= 1'b0;
+      for (int b = 0; b < Banks; b++) begin
+        drain_count_q[b] <= '0;
+      end
+    end else if (drain_start_i) begin
+      drain_active_q <= 1'b1;
+      for (int b = 0; b < Banks; b++) begin
+        drain_count_q[b] <= pending_q[b] - PendingWidth'(issued[b]);
+      end
+    end else if (drain_done_o) begin
+      drain_active_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        if (drain_count_q[b] != '0) begin
+          drain_count_q[b] <= drain_count_q[b] - PendingWidth'(issued[b]);
+        end
       end
     end
   end
@@ -604,9 +635,8 @@ module bxw_data
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> rsp_grant != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_write_valid_o |-> wb_grant != '0);
 
-  // pending counts never wrap, and a held fill keeps its bank
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fence_active_q |-> fill_valid_i && fill_bank == fence_bank_q);
+  // pending counts never wrap, and one drain runs at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_start_i |-> !drain_active_q);
   for (genvar b = 0; b < Banks; b++) begin : g_pending_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) issued[b] |-> pending_q[b] != '0);
   end

@@ -70,6 +70,11 @@ module bxw_mshr
     input  logic                         readout_done_valid_i,
     input  logic      [MaxWbIdWidth-1:0] readout_done_wb_i,
 
+    // drain of the data commands accepted before an allocation
+    output logic drain_start_o,
+    input  logic drain_done_i,
+    input  logic cmd_busy_i,
+
     // axi read
     output logic                     ar_valid_o,
     input  logic                     ar_ready_i,
@@ -142,6 +147,8 @@ module bxw_mshr
   logic      [           Mshrs-1:0] closed_q;
   logic      [           Mshrs-1:0] error_q;
   logic      [           Mshrs-1:0] victim_wait_q;
+  logic      [           Mshrs-1:0] drain_wait_q;
+  logic      [           Mshrs-1:0] drain_cover_q;
   logic      [           Mshrs-1:0] own_wait_q;
   logic      [      JobIdWidth-1:0] victim_job_q       [      Mshrs];
   logic      [      JobIdWidth-1:0] own_job_q          [      Mshrs];
@@ -160,6 +167,10 @@ module bxw_mshr
 
   // line lookup
   logic      [           Mshrs-1:0] cam_match;
+
+  // data command drain
+  logic                             drain_active_q;
+  logic                             drain_start;
 
   // job waits
   logic                             alloc_victim_wait;
@@ -201,6 +212,7 @@ module bxw_mshr
   logic      [       BeatWidth-1:0] beat;
   logic      [  SectorIdxWidth-1:0] beat_sector;
   logic                             beat_skip;
+  logic                             beat_drained;
   logic                             beat_take;
   logic                             beat_final;
   logic                             beat_error;
@@ -319,6 +331,8 @@ module bxw_mshr
         error_q[i]        <= 1'b0;
         victim_wait_q[i]  <= 1'b0;
         own_wait_q[i]     <= 1'b0;
+        drain_wait_q[i]   <= 1'b0;
+        drain_cover_q[i]  <= 1'b0;
         beat_q[i]         <= '0;
         count_q[i]        <= '0;
       end else if (alloc_here) begin
@@ -330,6 +344,8 @@ module bxw_mshr
         error_q[i]        <= 1'b0;
         victim_wait_q[i]  <= alloc_victim_wait;
         own_wait_q[i]     <= alloc_own_wait;
+        drain_wait_q[i]   <= 1'b1;
+        drain_cover_q[i]  <= 1'b0;
         beat_q[i]         <= '0;
         count_q[i]        <= TargetCountWidth'(1);
       end else begin
@@ -344,6 +360,12 @@ module bxw_mshr
         end
         if (own_done_here) begin
           own_wait_q[i] <= 1'b0;
+        end
+        if (drain_start) begin
+          drain_wait_q[i]  <= 1'b0;
+          drain_cover_q[i] <= drain_cover_q[i] || drain_wait_q[i];
+        end else if (drain_done_i) begin
+          drain_cover_q[i] <= 1'b0;
         end
         if (pick_here) begin
           checking_q[i] <= 1'b1;
@@ -388,6 +410,24 @@ module bxw_mshr
   always_ff @(posedge clk_i) begin
     if (victim_write) begin
       wb_owner_q[alloc_i.wb[WbIdWidth-1:0]] <= alloc_index_o;
+    end
+  end
+
+  // A fill may overwrite a frame whose old line still has reads queued in the data unit, so the
+  // beats of an entry wait until every data command accepted up to its allocation has reached its
+  // bank. One drain runs at a time and covers every entry allocated before it starts. The drain
+  // is over long before the first beat of any real memory, so the check is made on the beat and
+  // not on the read.
+  assign drain_start   = !drain_active_q && |drain_wait_q;
+  assign drain_start_o = drain_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_active_q <= 1'b0;
+    end else if (drain_start) begin
+      drain_active_q <= 1'b1;
+    end else if (drain_done_i) begin
+      drain_active_q <= 1'b0;
     end
   end
 
@@ -516,7 +556,8 @@ module bxw_mshr
   // Beats go through the stage even when skipped, and the entry closes only when its last beat
   // leaves the stage, so a fill-done pass never reads a sector whose fill is still held here.
   assign stage_drain = stage_valid_q && (stage_skip_q || fill_ready_i);
-  assign beat_take   = !r_empty && (!stage_valid_q || stage_drain);
+  assign beat_drained = !drain_wait_q[beat_index] && !drain_cover_q[beat_index];
+  assign beat_take = !r_empty && beat_drained && (!stage_valid_q || stage_drain);
   assign close_valid = stage_drain && stage_final_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -584,7 +625,8 @@ module bxw_mshr
       .inject_valid_o     (inject_valid_o),
       .inject_op_o        (inject_op_o),
       .inject_ready_i     (inject_ready_i),
-      .target_hold_ok_i   (target_hold_ok_i)
+      .target_hold_ok_i   (target_hold_ok_i),
+      .cmd_busy_i         (cmd_busy_i)
   );
 
 
@@ -747,6 +789,13 @@ module bxw_mshr
   a_ar_head_jobs_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_valid_o |-> !victim_wait_q[ar_head.index] && !own_wait_q[ar_head.index]);
+  a_drain_before_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q |-> !drain_wait_q[stage_index_q] && !drain_cover_q[stage_index_q]);
+  a_drain_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_i |-> drain_active_q);
+  a_drain_cover_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_cover_q != '0 |-> drain_active_q);
   a_wait_before_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((victim_wait_q | own_wait_q) & (~valid_q | issued_q | checking_q)) == '0);

@@ -43,7 +43,8 @@ module bxw_mshr_targets
     output logic inject_valid_o,
     output op_t  inject_op_o,
     input  logic inject_ready_i,
-    input  logic target_hold_ok_i
+    input  logic target_hold_ok_i,
+    input  logic cmd_busy_i
 );
 
   localparam int unsigned Mshrs = Cfg.Mshrs;
@@ -54,6 +55,8 @@ module bxw_mshr_targets
   localparam int unsigned PassCountWidth = $clog2(PassDepth + 1);
   localparam int unsigned TargetQueueDepth = 4;
   localparam int unsigned TargetQueueCountWidth = $clog2(TargetQueueDepth + 1);
+  localparam int unsigned PassPatience = 16;
+  localparam int unsigned PassWaitWidth = $clog2(PassPatience + 1);
 
   typedef struct packed {
     logic    store_data;
@@ -167,6 +170,9 @@ module bxw_mshr_targets
 
   // injection choice
   logic                                  pass_offer;
+  logic                                  pass_due;
+  logic                                  pass_stalled_q;
+  logic    [          PassWaitWidth-1:0] pass_wait_q;
   logic                                  target_offer;
   logic                                  target_first;
   logic                                  choose_target;
@@ -529,8 +535,27 @@ module bxw_mshr_targets
       .almost_full_o(target_almost_full)
   );
 
+  // A fill-done pass is held back while the data unit has a backlog, because its read descriptors
+  // would fill the command queue and freeze the whole tag pipeline. Requests keep moving meanwhile.
+  // An offered pass stays offered, and one that has waited PassPatience cycles goes regardless.
+  assign pass_due = pass_wait_q == PassWaitWidth'(PassPatience);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_stalled_q <= 1'b0;
+      pass_wait_q    <= '0;
+    end else begin
+      pass_stalled_q <= pass_offer && !pass_pop;
+      if (pass_empty || pass_pop) begin
+        pass_wait_q <= '0;
+      end else if (!pass_due) begin
+        pass_wait_q <= pass_wait_q + 1'b1;
+      end
+    end
+  end
+
   // fill-done passes go ahead of held targets, and a waiting target is withdrawn when the hold flag falls
-  assign pass_offer     = !pass_empty;
+  assign pass_offer     = !pass_empty && (!cmd_busy_i || pass_stalled_q || pass_due);
   assign target_offer   = !target_empty && target_hold_ok_i;
   assign target_first   = stalled_q ? stalled_target_q : target_turn_q;
   assign choose_target  = target_offer && (!pass_offer || target_first);
@@ -650,7 +675,8 @@ module bxw_mshr_targets
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inject_taken && inject_op_o.op_type == OpTarget |-> target_hold_ok_i);
   a_filldone_not_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_empty |-> inject_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pass_empty && (!cmd_busy_i || pass_due) |-> inject_valid_o);
   a_queue_kinds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (pass_empty || pass_head.op_type == OpFillDone) &&

@@ -217,6 +217,9 @@ module bxw_top
   wb_write_t                            wb_write;
   logic                                 wb_write_ready;
   logic                                 readout_done_valid;
+  logic                                 cmd_busy;
+  logic                                 drain_start;
+  logic                                 drain_done;
   logic         [     MaxWbIdWidth-1:0] readout_done_wb;
 
   // responses
@@ -526,6 +529,9 @@ module bxw_top
       .wb_write_ready_o    (wb_write_ready),
       .readout_done_valid_i(readout_done_valid),
       .readout_done_wb_i   (readout_done_wb),
+      .drain_start_o       (drain_start),
+      .drain_done_i        (drain_done),
+      .cmd_busy_i          (cmd_busy),
       .ar_valid_o          (ar_valid),
       .ar_ready_i          (ar_ready),
       .ar_id_o             (ar_id),
@@ -566,6 +572,7 @@ module bxw_top
       .cmd_valid_i         (cmd_valid),
       .cmd_i               (cmd),
       .cmd_almost_full_o   (cmd_almost_full),
+      .cmd_busy_o          (cmd_busy),
       .fill_valid_i        (fill_valid),
       .fill_i              (fill),
       .fill_ready_o        (fill_ready),
@@ -574,6 +581,8 @@ module bxw_top
       .wb_write_ready_i    (wb_write_ready),
       .readout_done_valid_o(readout_done_valid),
       .readout_done_wb_o   (readout_done_wb),
+      .drain_start_i       (drain_start),
+      .drain_done_o        (drain_done),
       .rsp_valid_o         (rsp_source_valid[0]),
       .rsp_sm_o            (rsp_source_sm[0]),
       .rsp_o               (rsp_source[0]),

@@ -20,6 +20,9 @@ module tb_data;
   logic fill_valid;
   fill_write_t fill;
   logic fill_ready;
+  logic drain_start;
+  logic drain_done;
+  logic cmd_busy;
   logic wb_valid;
   wb_write_t wb;
   logic wb_ready;
@@ -50,6 +53,9 @@ module tb_data;
       .wb_write_ready_i    (wb_ready),
       .readout_done_valid_o(done_valid),
       .readout_done_wb_o   (done_wb),
+      .drain_start_i       (drain_start),
+      .drain_done_o        (drain_done),
+      .cmd_busy_o          (cmd_busy),
       .rsp_valid_o         (rsp_valid),
       .rsp_sm_o            (rsp_sm),
       .rsp_o               (rsp),
@@ -69,6 +75,14 @@ module tb_data;
   logic [SectorBits-1:0] model[Sectors][Frames];
   bit valid[Sectors][Frames];
   bit filling[Sectors][Frames];
+
+  // a dropped sector is refilled only after a drain that began after the drop has ended
+  int dropped_at[Sectors][Frames];
+  int last_drop;
+  int drain_began;
+  int drain_done_began;
+  bit drain_active;
+  int drains;
   logic [FrameWidth-1:0] frame_of[Frames];
 
   // data_bits is the number of low data bits checked: a sector, an old value or none
@@ -415,6 +429,7 @@ module tb_data;
       sector = $urandom_range(Sectors - 1);
       frame  = $urandom_range(Frames - 1);
       if (valid[sector][frame] || $urandom_range(3) != 0) return;
+      if (dropped_at[sector][frame] >= drain_done_began) return;
       fill_sector = sector;
       fill_frame = frame;
       fill_beat = 0;
@@ -436,7 +451,11 @@ module tb_data;
     int sector, frame;
     sector = $urandom_range(Sectors - 1);
     frame  = $urandom_range(Frames - 1);
-    if (!filling[sector][frame] && $urandom_range(199) == 0) valid[sector][frame] = 0;
+    if (!filling[sector][frame] && valid[sector][frame] && $urandom_range(199) == 0) begin
+      valid[sector][frame] = 0;
+      dropped_at[sector][frame] = cycle;
+      last_drop = cycle;
+    end
   endtask
 
   // response and write-back checks
@@ -525,15 +544,41 @@ module tb_data;
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_active = 0;
+      drain_start <= 1'b0;
+    end else begin
+      if (drain_start) begin
+        if (drain_active) fail("drain started while one runs");
+        drain_active = 1;
+        drain_began  = cycle;
+      end
+      if (drain_done) begin
+        if (!drain_active) fail("drain done without a drain");
+        drain_active     = 0;
+        drain_done_began = drain_began;
+        drains++;
+      end
+      drain_start <= !drain_active && last_drop >= drain_began;
+    end
+  end
+
   task automatic reset_model();
+    last_drop        = -1;
+    drain_began      = -1;
+    drain_done_began = -1;
+    drain_active     = 0;
+    drain_start      = 1'b0;
     expected.delete();
     wb_expected.delete();
     readout_left.delete();
     done_expected.delete();
     for (int s = 0; s < Sectors; s++) begin
       for (int f = 0; f < Frames; f++) begin
-        valid[s][f]   = 0;
-        filling[s][f] = 0;
+        valid[s][f]      = 0;
+        filling[s][f]    = 0;
+        dropped_at[s][f] = -2;
       end
     end
   endtask
@@ -898,6 +943,7 @@ module tb_data;
     $display("held responses %0d, hinted reads %0d, atomic results %0d", held_responses,
              hinted_responses, atomic_responses);
     $display("longest response time with the router always ready: %0d cycles", max_latency);
+    $display("drains %0d", drains);
     if (responses < 1000 || wb_beats < 100 || dones < 50) fail("too little traffic checked");
     if (held_responses < 100 || hinted_responses < 100 || atomic_responses < 1000)
       fail("too few held, hinted or atomic responses checked");

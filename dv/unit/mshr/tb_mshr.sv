@@ -22,7 +22,11 @@ module tb_mshr;
   localparam int unsigned ReadBound = 16;
   localparam int unsigned WaitCycles = 30;
   localparam int unsigned EventBound = 400;
-  localparam int unsigned DirectedChecks = 24;
+  localparam int unsigned DirectedChecks = 32;
+  // cycles a fill-done pass waits behind a data backlog before it goes regardless
+  localparam int unsigned PassPatience = 16;
+  // the last beat to the fill-done pass with no backlog is a handful of cycles
+  localparam int unsigned PassSlack = 10;
 
   logic clk;
   logic rst_n;
@@ -64,6 +68,9 @@ module tb_mshr;
   logic wb_write_ready;
   logic readout_done_valid;
   logic [MaxWbIdWidth-1:0] readout_done_wb;
+  logic drain_start;
+  logic drain_done;
+  logic cmd_busy;
   logic ar_valid;
   logic ar_ready;
   logic [AxiIdWidth-1:0] ar_id;
@@ -131,6 +138,9 @@ module tb_mshr;
       .wb_write_ready_o    (wb_write_ready),
       .readout_done_valid_i(readout_done_valid),
       .readout_done_wb_i   (readout_done_wb),
+      .drain_start_o       (drain_start),
+      .drain_done_i        (drain_done),
+      .cmd_busy_i          (cmd_busy),
       .ar_valid_o          (ar_valid),
       .ar_ready_i          (ar_ready),
       .ar_id_o             (ar_id),
@@ -172,43 +182,51 @@ module tb_mshr;
     EntryEnding
   } entry_phase_e;
 
-  entry_phase_e                     phase       [          Mshrs];
-  logic         [LineAddrWidth-1:0] line        [          Mshrs];
-  logic         [MaxFrameWidth-1:0] frame       [          Mshrs];
-  logic         [      Sectors-1:0] fill_sectors[          Mshrs];
-  bit                               victim_dirty[          Mshrs];
-  bit                               readout_sent[          Mshrs];
-  bit                               fill_error  [          Mshrs];
-  int                               beats_sent  [          Mshrs];
-  target_t                          targets     [          Mshrs] [      $];
-  bit                               has_data    [          Mshrs] [      $];
-  logic         [   SectorBits-1:0] store_data  [          Mshrs] [      $];
-  int                               next_target [          Mshrs];
+  entry_phase_e                     phase           [          Mshrs];
+  logic         [LineAddrWidth-1:0] line            [          Mshrs];
+  logic         [MaxFrameWidth-1:0] frame           [          Mshrs];
+  logic         [      Sectors-1:0] fill_sectors    [          Mshrs];
+  bit                               victim_dirty    [          Mshrs];
+  bit                               readout_sent    [          Mshrs];
+  bit                               fill_error      [          Mshrs];
+  int                               beats_sent      [          Mshrs];
+  target_t                          targets         [          Mshrs] [      $];
+  bit                               has_data        [          Mshrs] [      $];
+  logic         [   SectorBits-1:0] store_data      [          Mshrs] [      $];
+  int                               next_target     [          Mshrs];
+  int                               alloc_cycle     [          Mshrs];
+  int                               fills_of        [          Mshrs];
+
+  // data unit drains: one at a time, the start cycle of the last one done
+  bit                               drain_active;
+  int                               drain_left;
+  int                               drain_began;
+  int                               drain_last_done;
 
   // job waits of the entries and the jobs the testbench keeps live
-  bit                               victim_wait [          Mshrs];
-  int                               victim_job  [          Mshrs];
-  bit                               own_wait    [          Mshrs];
-  int                               own_job     [          Mshrs];
-  bit                               had_wait    [          Mshrs];
-  bit                               job_live    [           Jobs];
-  int                               job_death   [           Jobs];
-  int                               job_reusable[           Jobs];
+  bit                               victim_wait     [          Mshrs];
+  int                               victim_job      [          Mshrs];
+  bit                               own_wait        [          Mshrs];
+  int                               own_job         [          Mshrs];
+  bit                               had_wait        [          Mshrs];
+  bit                               job_live        [           Jobs];
+  int                               job_death       [           Jobs];
+  int                               job_reusable    [           Jobs];
   int                               done_now;
 
   // write-back entries and trackers
-  bit                               wb_used     [    Cfg.WbLines];
-  int                               wb_tracker  [    Cfg.WbLines];
-  logic         [LineAddrWidth-1:0] wb_line     [    Cfg.WbLines];
-  logic         [      Sectors-1:0] wb_dirty    [    Cfg.WbLines];
-  logic         [   SectorBits-1:0] wb_data     [    Cfg.WbLines] [Sectors];
-  logic         [      Sectors-1:0] wb_written  [    Cfg.WbLines];
-  int                               wb_owner    [    Cfg.WbLines];
-  bit                               tracker_live[   Cfg.Trackers];
-  bit                               tracker_seen[   Cfg.Trackers];
-  logic         [LineAddrWidth-1:0] tracker_line[   Cfg.Trackers];
-  bit                               pool_used   [Cfg.PoolEntries];
-  logic         [LineAddrWidth-1:0] error_lines [              $];
+  bit                               wb_used         [    Cfg.WbLines];
+  int                               wb_tracker      [    Cfg.WbLines];
+  logic         [LineAddrWidth-1:0] wb_line         [    Cfg.WbLines];
+  logic         [      Sectors-1:0] wb_dirty        [    Cfg.WbLines];
+  logic         [   SectorBits-1:0] wb_data         [    Cfg.WbLines] [Sectors];
+  logic         [      Sectors-1:0] wb_written      [    Cfg.WbLines];
+  int                               wb_owner        [    Cfg.WbLines];
+  bit                               tracker_live    [   Cfg.Trackers];
+  bit                               tracker_seen    [   Cfg.Trackers];
+  logic         [LineAddrWidth-1:0] tracker_line    [   Cfg.Trackers];
+  bit                               pool_used       [Cfg.PoolEntries];
+  logic         [LineAddrWidth-1:0] error_lines     [              $];
 
   // queues of expected traffic
   typedef struct {
@@ -263,6 +281,10 @@ module tb_mshr;
   int     held_target_cycles;
   int     passes_while_held;
   int     directed_checks;
+  int     drains_run;
+  int     beats_before_drain;
+  int     passes_while_busy;
+  int     passes_not_busy;
   bit     traffic_on;
 
   // directed stimulus, taken by drive in place of the random one
@@ -290,6 +312,9 @@ module tb_mshr;
   logic           [LineAddrWidth-1:0] forced_cam_line;
   bit                                 forced_hold;
   bit                                 forced_inject_ready;
+  bit                                 forced_busy;
+  bit                                 drain_hold;
+  bit                                 drain_release_one;
 
   function automatic void fail(string message);
     errors++;
@@ -496,7 +521,23 @@ module tb_mshr;
       aw_ready     = $urandom_range(9) < 7;
       w_ready      = $urandom_range(9) < 8;
     end
-    cam_line = (directed_on && forced_cam) ? forced_cam_line : pick_line();
+    cam_line   = (directed_on && forced_cam) ? forced_cam_line : pick_line();
+
+    // the data unit ends a drain after a countdown, and a directed check can hold it
+    drain_done = 1'b0;
+    if (drain_active && (drain_release_one || (!drain_hold && drain_left == 0))) begin
+      drain_done = 1'b1;
+      drain_release_one = 1'b0;
+    end else if (drain_active && drain_left != 0) begin
+      drain_left--;
+    end
+
+    // data unit backlog, high in short runs
+    if (directed_on) begin
+      cmd_busy = forced_busy;
+    end else if (cmd_busy ? $urandom_range(7) == 0 : $urandom_range(11) == 0) begin
+      cmd_busy = !cmd_busy;
+    end
 
     // read slots for targets, low in short runs
     if (directed_on) begin
@@ -647,6 +688,8 @@ module tb_mshr;
 
     if (line_in_tracker(request.line)) reads_behind_writes++;
     phase[index]        = EntryWaiting;
+    alloc_cycle[index]  = cycle;
+    fills_of[index]     = 0;
     line[index]         = request.line;
     frame[index]        = alloc.frame;
     fill_sectors[index] = alloc.fill_sectors;
@@ -798,6 +841,20 @@ module tb_mshr;
   task automatic sample ();
     int index;
 
+    // drains: a done ends the current one, a start begins the next
+    if (drain_done) begin
+      drain_active    = 1'b0;
+      drain_last_done = drain_began;
+      drains_run++;
+    end
+    if (drain_start) begin
+      if (drain_active) fail("drain started while one runs");
+      drain_active = 1'b1;
+      drain_began  = cycle;
+      if (directed_on) drain_left = 0;
+      else drain_left = ($urandom_range(9) == 0) ? $urandom_range(8, 60) : $urandom_range(3);
+    end
+
     // line lookup against the reference entries
     begin
       bit expected_hit;
@@ -855,6 +912,7 @@ module tb_mshr;
 
     if (r_valid && r_ready) begin
       index = int'(r_id);
+      if (drain_last_done <= alloc_cycle[index]) beats_before_drain++;
       if (r_resp[1]) fill_error[index] = 1'b1;
       if (fill_sectors[index][beats_sent[index]/BeatsPerSector]) begin
         fill_expect.push_back('{index: index, beat: beats_sent[index], data: r_data});
@@ -881,6 +939,10 @@ module tb_mshr;
         int half;
         expected = fill_expect.pop_front();
         half = expected.beat % BeatsPerSector;
+        // a drain that began after the allocation must be over, or the frame may still have reads
+        if (drain_last_done <= alloc_cycle[expected.index])
+          fail($sformatf(
+               "fill write of entry %0d before a drain after its allocation", expected.index));
         if (fill.frame != frame[expected.index] ||
             fill.sector != SectorIdxWidth'(expected.beat / BeatsPerSector) ||
             fill.lanes != ((BeatsPerSector == 1) ? 2'b11 : (half == 0 ? 2'b01 : 2'b10)) ||
@@ -888,6 +950,7 @@ module tb_mshr;
           fail($sformatf("fill write of entry %0d beat %0d", expected.index, expected.beat));
         end
         fills_checked++;
+        fills_of[expected.index]++;
       end
     end
 
@@ -905,6 +968,8 @@ module tb_mshr;
       if (inject_op.op_type == OpTarget && !target_hold_ok)
         fail($sformatf("target of entry %0d injected without read slots", index));
       if (inject_op.op_type == OpFillDone && !target_hold_ok) passes_while_held++;
+      if (inject_op.op_type == OpFillDone && cmd_busy) passes_while_busy++;
+      if (inject_op.op_type == OpFillDone && !cmd_busy) passes_not_busy++;
       if (inject_op.op_type == OpFillDone) begin
         if (phase[index] != EntryClosed)
           fail($sformatf("fill-done for entry %0d before its last beat", index));
@@ -1008,6 +1073,13 @@ module tb_mshr;
     forced_cam          = 1'b0;
     forced_hold         = 1'b1;
     forced_inject_ready = 1'b1;
+    forced_busy         = 1'b0;
+    drain_hold          = 1'b0;
+    drain_release_one   = 1'b0;
+    drain_active        = 1'b0;
+    drain_left          = 0;
+    drain_began         = -1;
+    drain_last_done     = -1;
     fill_expect.delete();
     drain_order.delete();
     w_order.delete();
@@ -1063,6 +1135,8 @@ module tb_mshr;
     job_done_valid     = 1'b0;
     job_done_index     = '0;
     target_hold_ok     = 1'b1;
+    drain_done         = 1'b0;
+    cmd_busy           = 1'b0;
   endtask
 
   task automatic step();
@@ -1083,7 +1157,8 @@ module tb_mshr;
 
   task automatic check_quiet(string when);
     if (inject_valid || fill_valid || ar_valid || aw_valid || w_valid || r_ready || wb_write_ready ||
-        alloc_ok || pool_ok || wb_ok || tracker_ok || tracker_cam_hit || unblock || events != '0) begin
+        alloc_ok || pool_ok || wb_ok || tracker_ok || tracker_cam_hit || unblock || drain_start ||
+        events != '0) begin
       fail($sformatf("outputs active %s", when));
     end
   endtask
@@ -1334,6 +1409,109 @@ module tb_mshr;
     directed_on = 1'b0;
   endtask
 
+  // cycles from the last beat of an entry to its fill-done pass
+  task automatic pass_latency(int index, output int latency);
+    int c;
+    for (c = 0; c < EventBound && phase[index] != EntryClosed; c++) step();
+    if (phase[index] != EntryClosed) $fatal(1, "cycle %0d: entry %0d never filled", cycle, index);
+    latency = 0;
+    while (phase[index] == EntryClosed && latency < EventBound) begin
+      step();
+      latency++;
+    end
+  endtask
+
+  task automatic directed_data_backlog();
+    alloc_request_t request;
+    int first;
+    int latency;
+    int c;
+    directed_on = 1'b1;
+
+    // no backlog, the pass goes at once
+    forced_busy = 1'b0;
+    request = read_request(40);
+    directed_alloc(request, first);
+    pass_latency(first, latency);
+    if (latency >= PassSlack)
+      fail($sformatf("fill-done pass %0d cycles after the last beat", latency));
+    else directed_checks++;
+
+    // a steady backlog holds it for the patience, then it goes anyway
+    forced_busy = 1'b1;
+    request = read_request(41);
+    directed_alloc(request, first);
+    pass_latency(first, latency);
+    if (latency < PassPatience)
+      fail($sformatf("fill-done pass went %0d cycles into a backlog", latency));
+    else directed_checks++;
+    if (latency >= PassPatience + PassSlack)
+      fail($sformatf("fill-done pass held %0d cycles", latency));
+    else directed_checks++;
+
+    // a pass already offered to a stalled t1 stays offered when the backlog starts
+    forced_busy = 1'b0;
+    forced_inject_ready = 1'b0;
+    request = read_request(42);
+    directed_alloc(request, first);
+    for (c = 0; c < EventBound && !(inject_valid && inject_op.op_type == OpFillDone); c++) step();
+    forced_busy = 1'b1;
+    repeat (4) begin
+      step();
+      if (!(inject_valid && inject_op.op_type == OpFillDone && int'(inject_op.mshr) == first))
+        fail("offered fill-done pass withdrawn when the backlog started");
+    end
+    directed_checks++;
+    forced_inject_ready = 1'b1;
+    step();
+    if (phase[first] == EntryClosed) fail("offered fill-done pass not taken");
+    else directed_checks++;
+
+    forced_busy = 1'b0;
+    settle("data backlog entries");
+    directed_on = 1'b0;
+  endtask
+
+  task automatic directed_drain();
+    alloc_request_t request;
+    int first;
+    int second;
+    int fills;
+    int c;
+    directed_on = 1'b1;
+    for (c = 0; c < EventBound && drain_active; c++) step();
+    drain_hold = 1'b1;
+
+    // the first entry starts a drain, the second arrives while it runs
+    request = read_request(50);
+    directed_alloc(request, first);
+    repeat (2) step();
+    request = read_request(51);
+    directed_alloc(request, second);
+    fills = fills_checked;
+    for (c = 0; c < EventBound && (beats_sent[first] == 0 || beats_sent[second] == 0); c++) step();
+    repeat (WaitCycles) step();
+    if (fills_checked != fills || fill_valid) fail("fill written while the drain was held");
+    else directed_checks++;
+
+    // the second entry waits for the drain that starts after the first ends
+    drain_release_one = 1'b1;
+    repeat (WaitCycles) step();
+    if (!drain_active || fills_of[second] != 0) fail("second entry filled before its own drain");
+    else directed_checks++;
+
+    // and both complete once that drain ends
+    drain_hold = 1'b0;
+    for (c = 0; c < EventBound && (phase[first] != EntryFree || phase[second] != EntryFree); c++)
+      step();
+    if (phase[first] != EntryFree || phase[second] != EntryFree)
+      fail("entries not filled after their drains");
+    else directed_checks++;
+
+    settle("drain entries");
+    directed_on = 1'b0;
+  endtask
+
   initial begin
     int stall;
     cycle  = 0;
@@ -1381,17 +1559,23 @@ module tb_mshr;
         tracker_misses == 0 || held_target_cycles == 0 || passes_while_held == 0) begin
       fail("job, tracker or read-slot cases not reached");
     end
+    if (drains_run == 0 || beats_before_drain == 0 || passes_while_busy == 0 || passes_not_busy == 0)
+      fail("drain or backlog cases not reached");
     $display(
         "tb_mshr: waits %0d cleared at allocation %0d reads after waits %0d tracker hits %0d misses %0d",
         waits_set, waits_cleared_at_alloc, reads_after_waits, tracker_hits, tracker_misses);
     $display("tb_mshr: cycles with targets held %0d fill-done passes while held %0d",
              held_target_cycles, passes_while_held);
+    $display("tb_mshr: drains %0d beats before their drain %0d passes in a backlog %0d without %0d",
+             drains_run, beats_before_drain, passes_while_busy, passes_not_busy);
 
     apply_reset();
     rst_n = 1'b1;
     directed_job_waits();
     directed_tracker_lookup();
     directed_target_hold();
+    directed_data_backlog();
+    directed_drain();
     if (directed_checks != DirectedChecks) begin
       fail($sformatf("%0d of %0d directed checks ran", directed_checks, DirectedChecks));
     end

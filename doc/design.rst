@@ -360,6 +360,16 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - ``wb_write_valid``, ``wb_write`` (``wb_write_t``), with
        ``wb_write_ready`` back
      - Victim sector into the write-back buffer.
+   * - mshr to data
+     - ``drain_start``, with ``drain_done`` back
+     - A drain covers every command accepted before its start cycle, and one
+       runs at a time. A fill beat of an MSHR is written only after a drain
+       that began after the MSHR's allocation has ended.
+   * - data to mshr
+     - ``cmd_busy`` (registered)
+     - Two or more commands wait behind the head. The MSHR holds back
+       fill-done passes not yet offered while it is high, for at most 16
+       cycles.
    * - data to mshr
      - ``readout_done_valid``, ``readout_done_wb``
      - Every listed sector of the readout is in the write-back buffer.

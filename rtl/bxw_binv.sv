@@ -351,7 +351,9 @@ module bxw_binv
       evict_job_ok_q  <= (create && !job_cmd_i.store) ? 32'(evict_kept) + 1 < Cfg.EvictJobs :
           32'(evict_kept) < Cfg.EvictJobs;
       evict_retired_q <= retire_evict;
-      low_budget_q <= token_low || avail_count_q < JobCountWidth'(LowJobs);
+      // with the eviction class full, a miss whose victim has sharers is
+      // replayed until an eviction job frees
+      low_budget_q <= token_low || avail_count_q < JobCountWidth'(LowJobs) || !evict_job_ok_q;
     end
   end
 

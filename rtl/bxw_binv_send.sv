@@ -37,17 +37,18 @@ module bxw_binv_send
   logic                   started_q;
   logic [BudgetWidth-1:0] window_left_q;
   logic [BudgetWidth-1:0] window_left;
+  logic [BudgetWidth-1:0] first_left;
   logic                   boundary;
-  logic                   refill;
   logic [      NumSm-1:0] send;
   logic [      NumSm-1:0] low;
   logic [    SmIdWidth:0] sent_count_q;
 
-  // the first cycle out of reset opens the first window, so the window and
-  // the buckets are loaded from the inputs as at any other boundary
-  assign window_left = started_q ? window_left_q : window_i - 1'b1;
-  assign boundary = window_left == '0;
-  assign refill = boundary || !started_q;
+  // an invalidation chosen in one cycle is on the port in the next, so the
+  // windows of the choice run one cycle ahead of the windows at the port, and
+  // the first of them, which opened in reset, has one cycle less out of it
+  assign first_left  = (window_i > BudgetWidth'(1)) ? window_i - BudgetWidth'(2) : '0;
+  assign window_left = started_q ? window_left_q : first_left;
+  assign boundary    = window_left == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,14 +61,50 @@ module bxw_binv_send
   end
 
 `ifndef SYNTHESIS
-  // budget each window opened with, for the checks below
+  // budget of the window of the choice, for the checks below
   logic [BudgetWidth-1:0] window_budget_q;
+  logic [BudgetWidth-1:0] window_budget;
+
+  assign window_budget = started_q ? window_budget_q : budget_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_budget_q <= '0;
-    end else if (refill) begin
-      window_budget_q <= budget_i;
+    end else begin
+      window_budget_q <= boundary ? budget_i : window_budget;
+    end
+  end
+
+  // port windows, counted on their own from the first cycle out of reset;
+  // each takes the settings of two cycles before it opens, as the choice does
+  logic [BudgetWidth-1:0] window_late_q;
+  logic [BudgetWidth-1:0] budget_late_q;
+  logic [BudgetWidth-1:0] port_left_q;
+  logic [BudgetWidth-1:0] port_budget_q;
+  logic [BudgetWidth-1:0] port_left;
+  logic [BudgetWidth-1:0] port_budget;
+  logic                   port_last;
+
+  assign port_left   = started_q ? port_left_q : window_i - 1'b1;
+  assign port_budget = started_q ? port_budget_q : budget_i;
+  assign port_last   = port_left == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_late_q <= '0;
+      budget_late_q <= '0;
+      port_left_q   <= '0;
+      port_budget_q <= '0;
+    end else begin
+      window_late_q <= window_i;
+      budget_late_q <= budget_i;
+      if (port_last) begin
+        port_left_q   <= (started_q ? window_late_q : window_i) - 1'b1;
+        port_budget_q <= started_q ? budget_late_q : budget_i;
+      end else begin
+        port_left_q   <= port_left - 1'b1;
+        port_budget_q <= port_budget;
+      end
     end
   end
 `endif
@@ -114,7 +151,7 @@ module bxw_binv_send
         inv_valid_q <= 1'b0;
       end else begin
         credit_q    <= credit_q - CreditWidth'(send[sm]) + CreditWidth'(inv_credit_i[sm]);
-        token_q     <= refill ? budget_i : token_q - BudgetWidth'(send[sm]);
+        token_q     <= boundary ? budget_i : token - BudgetWidth'(send[sm]);
         inv_valid_q <= send[sm];
       end
     end
@@ -135,16 +172,22 @@ module bxw_binv_send
     assign inv_valid_o[sm] = inv_valid_q;
 
 `ifndef SYNTHESIS
-    // invalidations counted since the window opened, against the budget it opened with
+    // invalidations chosen in the window of the choice, and seen in the port window
     logic [BudgetWidth-1:0] window_sent_q;
+    logic [BudgetWidth-1:0] window_sent;
+    logic [BudgetWidth-1:0] port_sent_q;
+    logic [BudgetWidth-1:0] port_sent;
+
+    assign window_sent = started_q ? window_sent_q : '0;
+    assign port_sent   = started_q ? port_sent_q : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         window_sent_q <= '0;
-      end else if (refill) begin
-        window_sent_q <= '0;
+        port_sent_q   <= '0;
       end else begin
-        window_sent_q <= window_sent_q + BudgetWidth'(send[sm]);
+        window_sent_q <= boundary ? '0 : window_sent + BudgetWidth'(send[sm]);
+        port_sent_q   <= port_last ? '0 : port_sent + BudgetWidth'(inv_valid_o[sm]);
       end
     end
 
@@ -158,18 +201,18 @@ module bxw_binv_send
     else $error("bxw_binv_send: sm %0d returned more credits than invalidations", sm);
 
     a_token_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> token_q <= window_budget_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) token <= window_budget)
     else $error("bxw_binv_send: sm %0d holds more tokens than its budget", sm);
-
-    a_window_budget :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        started_q && send[sm] |-> window_sent_q < window_budget_q)
-    else $error("bxw_binv_send: sm %0d over its budget in one window", sm);
 
     a_tokens_accounted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        started_q |-> 32'(token_q) + 32'(window_sent_q) == 32'(window_budget_q))
+        32'(token) + 32'(window_sent) == 32'(window_budget))
     else $error("bxw_binv_send: sm %0d tokens and sends disagree with the budget", sm);
+
+    a_window_budget :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) inv_valid_o[sm] |-> port_sent < port_budget)
+    else
+      $error("bxw_binv_send: sm %0d received more invalidations than its budget in one window", sm);
 
     a_progress :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -154,14 +154,18 @@ module tb_binv;
   int                       read_used;
   int                       store_outstanding;
 
-  // links and budget
+  // links and budget, with windows as seen at the port
   int                       credit            [NumSm];
-  int                       token             [NumSm];
   int                       window_sent       [NumSm];
   int                       window_start;
   int                       window_length;
   int                       window_budget;
+  int                       window_earlier;
+  int                       budget_earlier;
+  bit                       settings_fresh;
   bit                       low_expected;
+  int                       watch_sm;
+  int                       watch_cycles      [    $];
 
   // l1 of every sm
   typedef struct {
@@ -260,6 +264,7 @@ module tb_binv;
   int    cov_read_hold_refused;
   int    cov_evict_refused;
   int    cov_low_budget;
+  int    cov_low_evictions;
   int    cov_rsp_stall;
   int    cov_window_one;
   int    cov_reset_busy;
@@ -295,14 +300,23 @@ module tb_binv;
     return count;
   endfunction
 
-  function automatic int evictions_in_use();
+  function automatic int evictions_in_use_at(int when);
     int count;
     count = 0;
     for (int j = 0; j < Jobs; j++) begin
       if (job_live_valid[j] && !job_store[j]) count++;
-      else if (!job_live_valid[j] && index_evict[j] && index_free_from[j] > cycle) count++;
+      else if (!job_live_valid[j] && index_evict[j] && index_free_from[j] > when) count++;
     end
     return count;
+  endfunction
+
+  function automatic int evictions_in_use();
+    return evictions_in_use_at(cycle);
+  endfunction
+
+  // tokens left for an invalidation that reaches the port in this cycle
+  function automatic int tokens_left(int s);
+    return window_budget - window_sent[s];
   endfunction
 
   function automatic int free_slots();
@@ -366,8 +380,36 @@ module tb_binv;
     logic [NumSm-1:0] acked[Jobs];
     prev = cycle - 1;
 
-    low_expected = available_jobs_at(prev) < LowJobs;
-    for (int s = 0; s < NumSm; s++) if (token[s] < int'(low_mark)) low_expected = 1'b1;
+    // port window of this cycle, which takes the settings of two cycles
+    // before it opens, and the first one those of the first cycle out of reset
+    if (settings_fresh) begin
+      window_length  = int'(window);
+      window_budget  = int'(budget);
+      window_earlier = int'(window);
+      budget_earlier = int'(budget);
+      settings_fresh = 1'b0;
+    end
+    if (cycle == window_start + window_length) begin
+      window_start  = cycle;
+      window_length = window_earlier;
+      window_budget = budget_earlier;
+      for (int s = 0; s < NumSm; s++) window_sent[s] = 0;
+    end
+    window_earlier = int'(window);
+    budget_earlier = int'(budget);
+
+    // low budget of the last cycle, whose choice lands in this port window
+    begin
+      bit tokens_low;
+      bit jobs_low;
+      bit evictions_full;
+      tokens_low = 1'b0;
+      for (int s = 0; s < NumSm; s++) if (tokens_left(s) < int'(low_mark)) tokens_low = 1'b1;
+      jobs_low = available_jobs_at(prev) < LowJobs;
+      evictions_full = evictions_in_use_at(prev) >= Cfg.EvictJobs;
+      low_expected = tokens_low || jobs_low || evictions_full;
+      if (evictions_full && !tokens_low && !jobs_low) cov_low_evictions++;
+    end
 
     for (j = 0; j < Jobs; j++) begin
       earlier[j] = job_send[j] | job_ack[j];
@@ -379,9 +421,10 @@ module tb_binv;
     for (int s = 0; s < NumSm; s++) begin
       if (!inv_valid[s]) begin
         if (sm_pending(s)) begin
-          if (credit[s] > 0 && token[s] > 0) fail($sformatf("sm %0d could send but did not", s));
-          if (credit[s] > 0 && token[s] == 0) cov_out_of_tokens++;
-          if (credit[s] == 0 && token[s] > 0) cov_out_of_credits++;
+          if (credit[s] > 0 && tokens_left(s) > 0)
+            fail($sformatf("sm %0d could send but did not", s));
+          if (credit[s] > 0 && tokens_left(s) == 0) cov_out_of_tokens++;
+          if (credit[s] == 0 && tokens_left(s) > 0) cov_out_of_credits++;
         end
         continue;
       end
@@ -392,17 +435,22 @@ module tb_binv;
       end
       if (inv[s].line != job_line[j])
         fail($sformatf("invalidation of job %0d carries the wrong line", j));
-      if (credit[s] == 0 || token[s] == 0)
-        fail($sformatf("sm %0d sent without a credit or token", s));
+      if (credit[s] == 0) fail($sformatf("sm %0d sent without a credit", s));
       if (credit[s] == 1 && inv_credit[s]) cov_credit_with_send++;
       job_send[j][s] = 1'b0;
       job_ack[j][s]  = 1'b1;
       credit[s]--;
-      token[s]--;
       window_sent[s]++;
       sends++;
+      if (s == watch_sm) watch_cycles.push_back(cycle);
       if (window_sent[s] > window_budget)
-        fail($sformatf("sm %0d over its budget in one window", s));
+        fail($sformatf(
+             "sm %0d received %0d invalidations in the window opened at cycle %0d, budget %0d",
+             s,
+             window_sent[s],
+             window_start,
+             window_budget
+             ));
       if (window_length == 1) cov_window_one++;
       send_wait[j][s] = 0;
       for (int k = 0; k < Jobs; k++) begin
@@ -527,17 +575,6 @@ module tb_binv;
         unblock_due.push_back(cycle);
       end else begin
         credit_due.push_back(prev + 2);
-      end
-    end
-
-    // window boundary at the end of the last cycle
-    if (prev == window_start + window_length - 1) begin
-      window_start  = cycle;
-      window_length = int'(window);
-      window_budget = int'(budget);
-      for (int s = 0; s < NumSm; s++) begin
-        token[s] = window_budget;
-        window_sent[s] = 0;
       end
     end
 
@@ -1006,7 +1043,6 @@ module tb_binv;
     for (int s = 0; s < NumSm; s++) begin
       for (int t = 0; t < TagCount; t++) tag_busy[s][t] = 1'b0;
       credit[s]      = Cfg.LinkCredits;
-      token[s]       = int'(budget);
       window_sent[s] = 0;
       l1_invs[s].delete();
       l1_credits[s].delete();
@@ -1024,6 +1060,7 @@ module tb_binv;
     window_start = cycle;
     window_length = int'(window);
     window_budget = int'(budget);
+    settings_fresh = 1'b1;
     low_expected = 1'b0;
     done_seen = 1'b0;
     rsp_taken = 1'b0;
@@ -1405,9 +1442,129 @@ module tb_binv;
     window = 16'd256;
   endtask
 
+  // two invalidations for one sm with BUDGET 1, the first chosen in each of the
+  // last eight cycles of a window in turn, and the windows counted at the port
+  // from the first cycle out of reset
+  task automatic directed_window_sweep();
+    localparam int SweepWindow = 64;
+    localparam int SweepCycles = 8;
+    int a;
+    int start;
+    int window_index;
+    int issue_at;
+    int first_port;
+    int second_port;
+    int waited;
+    int per_window[int];
+    int boundary_pairs;
+
+    a = $urandom_range(NumSm - 1);
+    budget = 16'd1;
+    window = 16'(SweepWindow);
+    ack_delay_max = 2;
+    credit_delay_max = 2;
+    reset_now(2, 1'b0);
+    start = cycle;
+    watch_sm = a;
+    watch_cycles.delete();
+    window_index   = 1;
+    boundary_pairs = 0;
+
+    for (int offset = SweepWindow - SweepCycles; offset < SweepWindow; offset++) begin
+      // a window that has seen no invalidation yet, far enough ahead to plan for
+      while (start + window_index * SweepWindow <= cycle + 2 ||
+             (watch_cycles.size() != 0 && start + window_index * SweepWindow <= watch_cycles[$])) begin
+        window_index++;
+      end
+
+      // a create in one cycle is chosen in the next and on the port one later
+      issue_at = start + window_index * SweepWindow + offset - 1;
+      while (cycle < issue_at - 1) step();
+      if (!evict_job_ok || sm_pending(a))
+        fail("window sweep found the eviction class full or sm busy");
+      for (int pair = 0; pair < 2; pair++) begin
+        int k;
+        k = pick_free_line();
+        if (k < 0) begin
+          fail("window sweep found no free line");
+          break;
+        end
+        plan = '{
+            valid: 1'b1,
+            create: 1'b1,
+            store: 1'b0,
+            line: lines[k],
+            sms: NumSm'(1) << a,
+            hold: 1'b0,
+            hold_read: 1'b0,
+            job: 0
+        };
+        step();
+        if (!(job_valid && job_cmd.create) || cycle != issue_at + pair)
+          fail($sformatf("window sweep create %0d not issued in cycle %0d", pair, issue_at + pair));
+      end
+
+      waited = 0;
+      while (sm_pending(
+          a
+      ) && waited < 3 * SweepWindow) begin
+        step();
+        waited++;
+      end
+      step();
+      if (watch_cycles.size() < 2) begin
+        fail("window sweep saw fewer than two invalidations");
+        break;
+      end
+      first_port  = watch_cycles[$-1];
+      second_port = watch_cycles[$];
+
+      // the first is on the port in the swept cycle, the second in the first
+      // cycle of the window after it
+      if (first_port != issue_at + 2)
+        fail($sformatf(
+             "window sweep: first invalidation in cycle %0d, expected %0d", first_port, issue_at + 2
+             ));
+      if (second_port != start + ((first_port - start) / SweepWindow + 1) * SweepWindow)
+        fail($sformatf(
+             "window sweep: second invalidation in cycle %0d after the first in cycle %0d",
+             second_port,
+             first_port
+             ));
+      if ((first_port - start) % SweepWindow == 0) boundary_pairs++;
+    end
+
+    foreach (watch_cycles[i]) begin
+      int w;
+      w = (watch_cycles[i] - start) / SweepWindow;
+      if (per_window.exists(w)) per_window[w]++;
+      else per_window[w] = 1;
+      if (per_window[w] > 1)
+        fail($sformatf(
+             "window sweep: sm %0d received two invalidations in window %0d (cycle %0d)",
+             a,
+             w,
+             watch_cycles[i]
+             ));
+    end
+    if (watch_cycles.size() != 2 * SweepCycles || boundary_pairs != 1)
+      fail($sformatf(
+           "window sweep: %0d invalidations, %0d on a window's first cycle",
+           watch_cycles.size(),
+           boundary_pairs
+           ));
+    $display("tb_binv: window sweep on sm %0d, %0d invalidations at the port", a,
+             watch_cycles.size());
+    watch_sm = -1;
+    standard_settings();
+    budget = 16'd256;
+    window = 16'd256;
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
+    watch_sm = -1;
     next_serial = 0;
     plan.valid = 1'b0;
     standard_settings();
@@ -1493,6 +1650,8 @@ module tb_binv;
     drain("directed races");
     directed_no_starvation();
     drain("the throttled sm");
+    directed_window_sweep();
+    drain("the window sweep");
     directed_jobdone_full();
     drain("job-done back-pressure");
     standard_settings();
@@ -1510,7 +1669,8 @@ module tb_binv;
         cov_create_on_dead_line == 0 || cov_held_before_death == 0 || cov_held_after_free == 0 ||
         cov_many_acks == 0 || cov_credit_with_send == 0 || cov_index_reused_early == 0 ||
         cov_out_of_tokens == 0 || cov_out_of_credits == 0 || cov_jobdone_full == 0 ||
-        cov_read_hold_refused == 0 || cov_evict_refused == 0 || cov_low_budget == 0 || cov_rsp_stall == 0 ||
+        cov_read_hold_refused == 0 || cov_evict_refused == 0 || cov_low_budget == 0 ||
+        cov_low_evictions == 0 || cov_rsp_stall == 0 ||
         cov_window_one == 0 || cov_reset_busy == 0 || cov_create_first_cycle < 2 || cov_table_full == 0 ||
         cov_waiter_served == 0)
       fail("a corner case was not reached");
@@ -1533,7 +1693,8 @@ module tb_binv;
     $display(
         "tb_binv: low budget %0d response stalls %0d window of one %0d reset busy %0d table full %0d",
         cov_low_budget, cov_rsp_stall, cov_window_one, cov_reset_busy, cov_table_full);
-    $display("tb_binv: waiter served %0d errors %0d", cov_waiter_served, errors);
+    $display("tb_binv: waiter served %0d low on evictions alone %0d errors %0d", cov_waiter_served,
+             cov_low_evictions, errors);
     if (errors != 0) begin
       $display("tb_binv: FAIL");
       $fatal(1, "tb_binv failed with %0d errors", errors);

@@ -477,7 +477,11 @@ resident and has no live job, so a later job of the line keeps the bit.
 
 Invalidations are chosen per SM from the jobs whose send bit for that SM is
 set, and one is sent per SM and cycle when the SM has a link credit and a
-token. Acknowledges and credit returns are taken every cycle.
+token. Acknowledges and credit returns are taken every cycle. An invalidation
+reaches ``inv_valid_o`` in the cycle after it is chosen, so the token windows
+run one cycle ahead of the windows at the port. A window takes ``BUDGET`` and
+``WINDOW`` from two cycles before it opens at the port, and the first window
+from the first cycle after reset.
 
 Region monitor and victim filters
 ---------------------------------
@@ -572,8 +576,8 @@ Additional signals
        count in the top.
    * - binv to tagpipe
      - ``low_budget``
-     - Registered. Some SM has fewer tokens than ``LOW_MARK``, or fewer than
-       four jobs are free.
+     - Registered. Some SM has fewer tokens than ``LOW_MARK``, fewer than
+       four jobs are free, or no eviction job is offered.
    * - mshr to tagpipe
      - ``tracker_cam_hit``
      - A write tracker entry holds the T2 line (``cam_line``).

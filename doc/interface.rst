@@ -425,7 +425,8 @@ Budget
 Each SM also has a token bucket. Time is divided into windows, and at the start
 of each window every bucket is refilled to ``BUDGET`` and the window length is
 loaded from ``WINDOW``. A write to either register therefore takes effect at
-the next window boundary. An invalidation is sent only with a token, so no SM
+the next window boundary, or at the one after it when the write completes in
+one of the last two cycles of a window. An invalidation is sent only with a token, so no SM
 receives more than ``BUDGET`` invalidations in one window. The reset values
 (``BUDGET`` equal to ``WINDOW``) never throttle.
 
@@ -737,7 +738,8 @@ unmapped offsets are 0x038, 0x03C, 0x080 to 0x0FC and 0x130 upwards.
 2\ :sup:`n` contains an address when bits [47:*n*] of the address equal bits
 [47:*n*] of the base, so base bits below *n* are ignored. An SM counts as low
 on budget while its tokens are below ``LOW_MARK``, and victim selection then
-prefers lines without sharers. ``LOW_MARK`` affects performance only.
+prefers lines without sharers. It does the same while the slice has no room
+for another eviction job. ``LOW_MARK`` affects performance only.
 
 ``ERR_ADDR`` holds the byte address of the line of the first error, with bits
 [6:0] zero. It is loaded by an error that occurs while ``ERR_STATUS[1:0]`` is

@@ -223,6 +223,9 @@ def usable_tests():
         listed = {line.split()[0] for line in tests.read_text().splitlines() if line.split("#", 1)[0].strip()}
     if issues.is_file():
         known = {line.split()[0] for line in issues.read_text().splitlines() if line.strip() and not line.startswith("#")}
+    units = ROOT / "dv" / "unit" / "units.txt"
+    if units.is_file():
+        listed |= {line.split()[0] for line in units.read_text().splitlines() if line.split("#", 1)[0].strip()}
     return listed - known
 
 

@@ -47,13 +47,18 @@ follows every L1 obligation of the specification:
 * invalidations are sunk in the cycle they arrive and processed after a random
   delay, dropping every sector of the line, and the acknowledge is sent after
   the drop;
+* from its arrival, an invalidation clears the hint of every sector of its line
+  and marks every outstanding read of the line, so that no sector of the line
+  goes back as a victim fill and no read of it is installed;
 * the credit is returned after another random delay, never in the cycle the
-  invalidation arrived;
+  invalidation arrived, and a test can make a share of the credits wait up to
+  a few hundred cycles longer;
 * an invalidation, an own store, an own atomic or an acquire that meets an
   outstanding read of the line makes that read's data usable once and not
   installed;
 * a GPU-scope acquire drops every untracked sector;
-* a store updates the own copy and an atomic drops it before it is sent;
+* a store updates the own copy and an atomic drops it before it is sent, and a
+  store answered with an error drops the copy again;
 * at every advance of ``epoch_o`` the hint of every sector two or more epochs
   old is cleared, a hinted response that arrives two or more epochs old is
   installed without its hint, and only hinted sectors dropped by an acquire or
@@ -66,7 +71,40 @@ SM. Loads that hit in the L1 are checked like loads served by the slice. The
 L1 models and the memory model log the cycle of every invalidation,
 acknowledge, AR handshake and last R beat by line, so that a test can time one
 event against another and show from the ports that its critical case was
-reached.
+reached. A response is timed from the first cycle in which it is valid, not
+from its handshake, because the response port may be held not ready.
+
+Port monitor
+~~~~~~~~~~~~
+
+A monitor sees every request handshake, the first valid cycle of every
+response, every invalidation and acknowledge, every AR and every write to the
+mode, budget and window registers, and it checks the invariants below in every
+test. It keeps, per line and SM, the invalidations received and acknowledged
+and whether the SM is a known sharer. An SM is a known sharer from the first
+valid cycle of a tracked response whose read was accepted after the last
+invalidation of the line that the SM received, until it receives the next
+invalidation of the line. A tracked response that crossed an invalidation of
+its line leaves open whether the read came before the job, so it does not make
+a known sharer.
+
+The windows of the budget check start ``Cfg.EpochCycles`` cycles before the
+first advance of ``epoch_o`` after each reset, with the reset values of
+``BUDGET`` and ``WINDOW``, and a write takes effect at the first boundary more
+than two cycles after its access phase. A write within two cycles of a
+boundary is tried on both sides of it, and the output may lag the window by up
+to three cycles or lead it by two. The check passes when one such timing keeps
+every SM within ``BUDGET`` in every window of the reset era, and it fails when
+more than 256 timings would have to be tried. Tests write ``BUDGET`` and
+``WINDOW`` at least two cycles away from a boundary, so that the timing is
+known.
+
+The mode checks apply to reads accepted after the last write to ``POLICY`` or
+a forced window and answered before the next one, in a region whose mode is
+forced. A read is quiet when, from its acceptance to its response, no SM was a
+possible sharer of its line (delivered a tracked copy and not yet acknowledged
+an invalidation of the line), no other GPU- or CTA-scope read of the line was
+outstanding, and no invalidation of the line was outstanding.
 
 Memory model
 ~~~~~~~~~~~~
@@ -112,6 +150,31 @@ Checks
    * - When read data reaches an SM, no other SM holds a tracked copy whose
        bytes are older than that data
      - Ordering; Invalidations (reads of a line with jobs outstanding)
+   * - A store or atomic is answered only after every other SM that was a
+       known sharer of its line, or had an invalidation of the line
+       outstanding, at its acceptance has acknowledged an invalidation of the
+       line after that acceptance. A system-scope atomic also waits for its
+       own SM when that SM was a known sharer
+     - Ordering; Invalidations; System-scope atomics
+   * - Read data is sent only after every invalidation of its line that was
+       outstanding at the acceptance of the read has been acknowledged
+     - Ordering; Invalidations (reads of a line with jobs outstanding)
+   * - No AR for a line becomes valid while an invalidation of that line,
+       received before, is unacknowledged
+     - Invalidations (a miss on the line is not sent to memory)
+   * - In a forced inclusive region no read is hinted and a quiet read is
+       tracked. In a forced exclusive region a quiet read is untracked and
+       hinted
+     - Line and region mode; Tracked delivery; Exclusive reads
+   * - No SM receives more than ``BUDGET`` invalidations in one window
+     - Budget; Writes during traffic
+   * - The hint epoch lies between ``epoch_o`` at the acceptance of the read
+       and at its response
+     - Exclusive reads; Victim epoch
+   * - Every accepted request is answered, and at the end of every test the
+       L1s, the memory and the invalidation channels drain with nothing
+       outstanding
+     - Responses; Requests that meet (bounded time)
    * - Exactly one response per accepted request, with its own tag and the
        kind of its request, and the status the test allows
      - Responses
@@ -119,8 +182,9 @@ Checks
        responses other than read data, never set on system-scope reads; hint
        epoch not ahead of ``epoch_o``; 32-bit atomic results zero-extended
      - Responses; Scopes; Exclusive reads
-   * - At most ``Cfg.LinkCredits`` invalidations held per SM, and at most one
-       invalidation per SM for one job
+   * - At most ``Cfg.LinkCredits`` invalidations held per SM, at most one
+       invalidation per SM for one job, and every job index below
+       ``Cfg.Jobs``
      - Link credits; Invalidations
    * - A job index is never used for a second line while an invalidation sent
        under it is unacknowledged
@@ -181,7 +245,10 @@ Tests
      - Ordering; Requests that meet
    * - ``random_mixed``, ``random_inclusive``, ``random_exclusive``
      - The same with atomics, system scope and CTA scope, in adaptive,
-       forced inclusive and forced exclusive mode
+       forced inclusive and forced exclusive mode. The inclusive run must
+       show tracked reads, invalidations, stores that waited for them and
+       quiet reads checked tracked, and the exclusive run hinted reads,
+       victim fills and quiet reads checked hinted
      - Adaptive inclusion; Victim fills
    * - ``same_sm_line_order``
      - Stores and loads of every SM to a few sets under replay pressure
@@ -218,12 +285,17 @@ Tests
        same-address atomics from every SM across a miss
      - Atomic operations
    * - ``tracking_invalidation``
-     - Tracked delivery, one invalidation per sharer and none to the writer,
-       alternating stores to a flag line, eviction of a tracked line
+     - Every SM reads a line tracked, then one store: each other SM gets one
+       invalidation, all under one job index, each acknowledged before the
+       store is answered, and the writer gets none. A writer that was no
+       sharer is not invalidated by a later store. Alternating stores to a
+       flag line, then an eviction that invalidates exactly the one sharer
+       left
      - Tracking and back-invalidation; R12
    * - ``budget_throttle``
-     - ``BUDGET`` 1 per 64-cycle window with slow credit return on one SM,
-       misses into sets whose lines have sharers
+     - ``BUDGET`` 1 per 64-cycle window from a known boundary, slow credit
+       return on one SM, stores to lines that every SM reads again, and misses
+       into their sets
      - Budget; Link credits
    * - ``rsp_backpressure``
      - One response port held not ready while others store to its tracked
@@ -234,13 +306,18 @@ Tests
        traffic
      - Line and region mode; Region monitor
    * - ``victim_fill_race``
-     - A store swept across the cycle of a victim fill of its sector
+     - A hinted sector handed back as a victim fill while another SM stores to
+       it, swept from 4 cycles before to 6 after. The acknowledged bytes must
+       be read after an acquire, and at least three fills must be accepted
+       within two cycles of the store
      - Victim fills; Requests that meet
    * - ``epoch_victim``
-     - Hint epochs, fills that must be dropped (old epoch, future epoch,
-       valid sector, line written, fill in flight) carrying data no write
-       produced, and hints cleared by the L1
-     - Victim epoch; Victim fills; R10, R21
+     - Hint epochs, and five fills inside one epoch that must be dropped
+       (epoch two behind, epoch one ahead, valid sector, line written since
+       the hint, fill in flight) carrying data no write produced. The kept
+       counter must not move and the dropped counter must rise by five. Hints
+       two epochs old are cleared by the L1
+     - Victim epoch; Victim fills; Counters; R10, R21
    * - ``review_r1_store_behind_read``
      - A store from another SM swept from 0 to 10 cycles behind a read of the
        same line, then an acquire and a load by the reader
@@ -278,8 +355,9 @@ Tests
    * - ``model_ce3_replay_overtake``
      - Counterexample 3: every MSHR held, one SM stores and reads an absent
        line, and the read is swept over 39 cycles around the last beat that
-       frees an MSHR. The port log shows the read accepted on each of the 12
-       cycles before the AR that the store alone would cause
+       frees an MSHR. Because the AR lag varies from run to run, further runs
+       are aimed at the gaps until the port log shows the read accepted on
+       each of the 12 cycles before the store's AR in some run
      - Ordering; R4
    * - ``model_ce4_cross_sm_replay``
      - Counterexample 4: a store and a read of one absent line from two SMs
@@ -288,14 +366,18 @@ Tests
      - Ordering (progress)
    * - ``review_r16_read_waits_for_job``
      - ``BUDGET`` 1 holds SM 1's invalidation of X while SM 2 reads X and
-       publishes a flag that SM 1 acquires
+       publishes a flag that SM 1 acquires. A read that returns the new X must
+       be answered after SM 1's acknowledge, and SM 1 must then load the new X
      - Invalidations; R16
    * - ``review_r17_refetch_during_eviction``
      - X evicted while SM 1 acknowledges slowly, then refetched and stored
      - Invalidations (misses wait for jobs); R17
    * - ``review_r18_late_job_done``
      - A store swept around the last acknowledge of a job, creating a second
-       job for the writer-sharer, with reads soon after and 150 cycles later
+       job for the writer-sharer, with reads soon after and 150 cycles later.
+       A read accepted while the second job's invalidation is out must be
+       answered after its acknowledge, and a reader delivered tracked must be
+       invalidated by the next store
      - Invalidations (line state); R18
    * - ``review_r19_own_store_meets_read``
      - Case 2 as the review states it, and the same check with rule 4 switched
@@ -307,7 +389,8 @@ Tests
      - System-scope stores; R20
    * - ``review_r21_epoch_wrap``
      - A hinted response held at the port across four epoch advances while its
-       line is written and evicted, then a victim fill with its epoch
+       line is written and evicted, then a victim fill with its epoch, which
+       must not be counted as kept nor change the data
      - Victim epoch; L1 obligations (rule 7); R21
    * - ``review_r3_exclusive_targets``
      - Two reads and a store waiting on one absent sector in an exclusive
@@ -315,7 +398,9 @@ Tests
      - Exclusive reads; R3
    * - ``review_r6_budget_refill``
      - A store empties the sharers while the invalidation waits for a token,
-       misses flood the set, and another SM stores to the line
+       system-scope misses (which need no token) flood the set, and another SM
+       stores to the line. That store must be answered after the held
+       invalidation is acknowledged
      - Budget; R6
    * - ``review_r8_inclusive_stream``
      - Primary misses into 16 sets in inclusive mode, so that tracked lines
@@ -323,39 +408,113 @@ Tests
      - Performance targets; R8
    * - ``review_r10_victim_epochs``
      - A stale victim fill queued behind a blocked response port across four
-       epoch advances
+       epoch advances, after its line was written and evicted. It must not be
+       counted as kept nor change the data
      - Victim fills; R10
    * - ``review_r11_ack_meets_store``
      - A store swept from 6 cycles before to 6 after the last acknowledge of
-       a job, with new jobs for other lines created around it
+       a job, with new jobs for other lines created around it. The first
+       writer, still a sharer, must get exactly one invalidation and
+       acknowledge it before the second store is answered
      - Invalidations (job index); R11
    * - ``review_r12_flag_line``
      - Sixteen alternating stores to a flag line with one invalidation each,
        then a same-address atomic stream from every SM with tracked readers
      - Invalidations; R12
    * - ``corner_victim_fill_meets_mshr_store``
-     - A victim fill swept from 3 cycles before to 8 after a store that waits
-       in an MSHR for a held fill
+     - A victim fill swept from 3 cycles before to 16 after a store that waits
+       in an MSHR for a held fill. At least three fills must be accepted 10 or
+       more cycles after the store and answered while it still waits, and the
+       store's bytes must survive
      - Victim fills; Requests that meet
    * - ``corner_mode_change_in_flight``
      - A forced window turns the region exclusive while a job of its line is
-       live
+       live. A read during the job is untracked, not hinted and answered after
+       the job, and the first two reads after it are hinted
      - Line and region mode
    * - ``corner_budget_miss_sharers``
-     - Every way of a set shared by an SM without tokens, a miss into the set,
-       and hits elsewhere while it waits
+     - Every way of a set shared by an SM without tokens, and a miss into the
+       set. The eviction waits for the next window, the miss is answered after
+       its acknowledge, and 20 hits elsewhere complete meanwhile
      - Requests that meet (credits or budget exhausted)
    * - ``corner_atomics_across_miss``
      - Atomics from every SM to one address of a line whose fill is held
      - Atomic operations; Requests that meet
    * - ``corner_reset_invalidations``
      - Reset with invalidations outstanding, requests waiting from the first
-       cycle after it, and no invalidation from before the reset afterwards
+       cycle after it, no invalidation from before the reset afterwards, and
+       a store after it that invalidates only the one SM that read the line
+       since
      - Clock and reset
+   * - ``random_modes_budgets``
+     - Random traffic of every kind and scope over 2 sets, with ``POLICY``,
+       the forced windows, ``THRESHOLD``, ``BUDGET`` (1 to 3) and ``WINDOW``
+       (8 to 64) written under it, L1s of 16 sectors, and credits that wait
+       up to 440 cycles. It must show tracked and hinted reads, victim fills
+       and stores that waited for invalidations
+     - Adaptive inclusion; Budget; Victim fills; Writes during traffic
+   * - ``random_budget_one``
+     - Random GPU- and CTA-scope traffic over one set with ``BUDGET`` 1 and
+       ``WINDOW`` changed between 8, 16 and 32 under it, and slow credits on
+       every fourth SM. Stores must have waited for invalidations
+     - Budget; Requests that meet (credits or budget exhausted)
+   * - ``random_victim_epochs``
+     - Random GPU- and CTA-scope traffic with frequent acquires, L1s of 8
+       sectors, mostly exclusive policy and moving forced windows, over three
+       epoch advances. Fills must be both kept and dropped
+     - Victim fills; Victim epoch; L1 obligations (rule 7)
+   * - ``monitor_checks``
+     - The port monitor is fed made-up port events and must report each
+       broken invariant (a store answered before or in the cycle of a
+       sharer's acknowledge, read data or an AR before an outstanding
+       acknowledge, a job index at ``Cfg.Jobs``, each wrong mode flag, two
+       invalidations in a window of ``BUDGET`` 1) and nothing for the legal
+       variants
+     - The checks above
    * - ``assertion_sm_field``
      - A request whose ``sm`` differs from its port must fire an RTL assertion
        and still be answered on its port
      - Errors (``sm`` field)
+   * - ``regs_reset_access``
+     - Reset value and access type of every register from the generated C
+       header, every unmapped word, the zero and clamp rules, and a second
+       reset
+     - Registers
+   * - ``regs_counters_directed``, ``regs_counters_traffic``
+     - Hits, primary and secondary misses, a replayed miss counted once, a
+       failed fill, bad requests, dropped victim fills and write-backs, in
+       directed steps and in random traffic with a clear in mid-traffic
+     - Counters
+   * - ``regs_counters_atomics``, ``regs_counters_invalidations``,
+       ``regs_counters_victim``
+     - Atomic, back-invalidation and victim-fill counts against the
+       reference model's counts
+     - Counters
+   * - ``regs_errors_irq``
+     - ``ERR_STATUS``, ``ERR_ADDR`` and ``irq_o`` with errors injected by the
+       memory model, one-cycle interrupt latency, write-one-to-clear bit by
+       bit
+     - Registers, Errors
+   * - ``regs_policy_traffic``, ``regs_forced_windows``,
+       ``regs_budget_window``, ``regs_monitor_settings``
+     - ``POLICY``, forced windows, ``BUDGET`` and ``WINDOW``, ``THRESHOLD``
+       and ``EPOCH_LENGTH`` written in mid-traffic, checked through the
+       tracked and hint flags and the invalidations per window
+     - Writes during traffic
+   * - ``order_age_escape``
+     - Every SM saturates with hits while response ports are held not ready
+       in bursts, and every SM must have a request accepted at least once
+       every 100 cycles
+     - Requests (arbitration bound)
+   * - ``order_merged_reads``
+     - Eight reads of one missing line and one more that is replayed: one
+       AXI read, and read *k* answered within 12 + *k* + 1 cycles of the last
+       R beat
+     - MSHR life (merging bound)
+   * - ``order_replay_release``
+     - Replays released by the window after an unblock, with data, status and
+       one AXI read per line checked
+     - Replay queue
    * - ``perf_*``
      - Measurements below
      - Performance targets; R7
@@ -364,7 +523,9 @@ Measurements
 ------------
 
 Each figure is printed with its target by ``make test``, in both builds, and a
-missed target fails its test.
+missed target fails its test. A figure is printed only by a run that has no
+error other than a missed target, so a figure from a broken run is never
+reported.
 
 .. list-table::
    :header-rows: 1
@@ -396,8 +557,50 @@ missed target fails its test.
      - R and W beats per cycle with dirty victims
      - reported
    * - ``review_r8_inclusive_stream``
-     - R beats per cycle with tracked victims, and invalidations per cycle
+     - R beats per cycle over 4,000 cycles of primary misses into 16 sets in
+       inclusive mode, so that every miss evicts a tracked line, and
+       invalidations per cycle
      - at least 0.85
+
+Unit testbenches
+----------------
+
+``make test`` also runs the unit testbenches listed in ``dv/unit/units.txt``
+on the simulator, in both builds where the unit is parametric, and counts
+them in the same summary line. Each checks its unit against a behavioural
+model written in the bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bench
+     - What it checks
+   * - ``unit_tagpipe``
+     - Outcomes at T3, forwarding, replays, tracking, jobs, holds, victim
+       fills and exclusive reads against stand-ins of the other units
+   * - ``unit_mshr``
+     - Allocation, appends, fill sequencing, job waits, the tracker lookup,
+       target gating, drains and write-backs
+   * - ``unit_data``
+     - Every ordered pair of read, write, masked store, atomic, FP32 add and
+       readout on one sector, forwarding, held responses and fill-done
+       descriptors
+   * - ``unit_mem``
+     - The AXI master, write-throughs, every AXI5 atomic with INCR and WRAP,
+       errors on R and B, W order, and the register file
+   * - ``unit_atomic``
+     - Every integer operation, size and lane, and FP32 adds against the
+       host's IEEE addition with every NaN made canonical
+   * - ``unit_binv``
+     - Jobs, merges, quarantine, held responses, credits and token windows
+       against a model, with the boundary races of the review
+   * - ``unit_share``
+     - Region modes epoch by epoch, forced windows, forwarding with holds
+       and freezes, and the victim write filters
+   * - ``unit_regs``
+     - 64-bit counters across the carry of the low half, the snapshot rule
+       and the error address
 
 Cover points
 ------------
@@ -430,7 +633,11 @@ in the RTL:
 Limits
 ------
 
-The reference model checks values, not causality across lines, so a flag
+The port monitor only knows a sharer from its tracked response, so an SM
+whose tracked response crossed an invalidation of the line is not required to
+be invalidated again, and the mode checks leave out every read that met a
+sharer, another read or an invalidation of its line, and every read in an
+adaptive region. The reference model checks values, not causality across lines, so a flag
 published by one SM and acquired by another is checked only through the rule
 that no SM observes a store while another holds an older tracked copy. A
 write-through that fails on AXI and a system-scope atomic that fails are

@@ -123,7 +123,7 @@ void L1::load(uint64_t addr, int scope, CompletionHandler done, unsigned allowed
       completion.from_l1 = true;
       completion.tracked = found->second.tracked;
       completion.data = found->second.data;
-      completion.issue = completion.accept = completion.done = now_;
+      completion.issue = completion.accept = completion.first_valid = completion.done = now_;
       done(completion);
     }
     return;
@@ -153,9 +153,11 @@ void L1::store(uint64_t addr, uint32_t mask, const Sector& data, int scope, Comp
   pending.done = std::move(done);
   pending.write = ref_.begin_write(sm_, pending.seq, sector, mask, data);
   auto found = copies_.find(sector);
-  if (found != copies_.end())
+  if (found != copies_.end()) {
     for (int byte = 0; byte < kSectorBytes; byte++)
       if ((mask >> byte) & 1u) found->second.data.b[byte] = data.b[byte];
+    found->second.own |= mask;
+  }
   if (settings.own_access_poisons) poison_line(line_of(addr));
   writes_outstanding_++;
   enqueue(std::move(pending));
@@ -267,7 +269,10 @@ void L1::set_epoch(uint64_t epoch) {
     if (epoch < epoch_) ERROR("sm%d: epoch output went back from %llu to %llu", sm_,
                               (unsigned long long)epoch_, (unsigned long long)epoch);
     for (auto& entry : copies_)
-      if (entry.second.hint && entry.second.epoch + 2 <= epoch) entry.second.hint = false;
+      if (entry.second.hint && entry.second.epoch + 2 <= epoch) {
+        entry.second.hint = false;
+        expired_hints++;
+      }
   }
   epoch_ = epoch;
   epoch_known_ = true;
@@ -300,7 +305,10 @@ void L1::process_invalidations(uint64_t cycle) {
     for (int s = 0; s < kSectors; s++) drop(first + s, false);
     poison_line(entry.inv.line);
     ack_queue_.push_back({entry.inv.job, entry.inv.line});
-    credit_queue_.push_back(cycle + rng_.range(settings.credit_min_delay, settings.credit_max_delay));
+    int64_t delay = rng_.range(settings.credit_min_delay, settings.credit_max_delay);
+    if (rng_.chance(settings.credit_long_chance)) delay += rng_.range(0, settings.credit_long_delay);
+    uint64_t credit = cycle + static_cast<uint64_t>(delay);
+    credit_queue_.push_back(credit);
   }
 }
 
@@ -316,6 +324,8 @@ void L1::sample(Vbxw_top* top, uint64_t cycle) {
     DEBUG("sm%d: %s tag %d to %llx accepted", sm_, req_kind_name(pending.request.kind), pending.request.tag,
           (unsigned long long)pending.request.addr);
     if (!first_accept) first_accept = cycle;
+    pending.accept_epoch = epoch_;
+    if (monitor) monitor->request_accepted(sm_, pending.request, cycle);
     if (pending.write >= 0) ref_.accept_write(pending.write, cycle);
     if (pending.atomic >= 0) ref_.accept_atomic(pending.atomic, cycle);
     outstanding_[pending.request.tag] = std::move(pending);
@@ -326,6 +336,10 @@ void L1::sample(Vbxw_top* top, uint64_t cycle) {
   Bits rsp_bits = rsp_valid ? from_port(top->rsp_o[sm_]) : Bits{};
   if (response_waiting_ && (!rsp_valid || rsp_bits.w != waiting_response_.w))
     ERROR("sm%d: the slice %s a response before rsp_ready_i took it", sm_, rsp_valid ? "changed" : "withdrew");
+  if (rsp_valid && !response_waiting_) note_response(decode_response(rsp_bits), cycle);
+  if (rsp_valid && rsp_ready_)
+    DEBUG("sm%d: %s tag %d%s%s", sm_, rsp_kind_name(decode_response(rsp_bits).kind), decode_response(rsp_bits).tag,
+          decode_response(rsp_bits).tracked ? " tracked" : "", decode_response(rsp_bits).hint ? " hinted" : "");
   response_waiting_ = rsp_valid && !rsp_ready_;
   waiting_response_ = rsp_bits;
   if (rsp_valid && rsp_ready_) handle_response(decode_response(rsp_bits), cycle);
@@ -333,11 +347,20 @@ void L1::sample(Vbxw_top* top, uint64_t cycle) {
   // invalidations are sunk every cycle
   if (top->inv_valid_o[sm_]) {
     Invalidation inv = decode_invalidation(from_port(top->inv_o[sm_]));
+    DEBUG("sm%d: invalidation of line %llx job %d", sm_, (unsigned long long)inv.line, inv.job);
     invalidations++;
     invalidation_cycles.push_back(cycle);
     received.push_back({cycle, inv.line, inv.job});
-    if (job_monitor) job_monitor(inv.job, inv.line, 1);
+    if (monitor) monitor->invalidation_received(sm_, inv, cycle);
     if (on_invalidation) on_invalidation(inv, cycle);
+
+    // rule 3 and rule 7 apply from arrival: reads of the line in flight are used once, and no sector of the
+    // line may go back as a victim fill while the invalidation waits in the buffer
+    poison_line(inv.line);
+    for (int s = 0; s < kSectors; s++) {
+      auto found = copies_.find((inv.line << 2) + static_cast<uint64_t>(s));
+      if (found != copies_.end()) found->second.hint = false;
+    }
     if (--credits_ < 0) ERROR("sm%d: invalidation of line %llx arrived without a link credit", sm_,
                               (unsigned long long)inv.line);
     if (jobs_unacked_[inv.job]++ > 0)
@@ -347,8 +370,9 @@ void L1::sample(Vbxw_top* top, uint64_t cycle) {
   }
   if (ack_valid_) {
     int job = ack_queue_.front().first;
+    DEBUG("sm%d: acknowledge of line %llx job %d", sm_, (unsigned long long)ack_queue_.front().second, job);
     acknowledged.push_back({cycle, ack_queue_.front().second, job});
-    if (job_monitor) job_monitor(job, ack_queue_.front().second, -1);
+    if (monitor) monitor->acknowledged(sm_, job, ack_queue_.front().second, cycle);
     ack_queue_.pop_front();
     if (--jobs_unacked_[job] == 0) jobs_unacked_.erase(job);
   }
@@ -356,6 +380,21 @@ void L1::sample(Vbxw_top* top, uint64_t cycle) {
     credit_queue_.pop_front();
     credits_++;
   }
+}
+
+void L1::note_response(const Response& response, uint64_t cycle) {
+  auto found = outstanding_.find(response.tag);
+  if (found == outstanding_.end()) return;
+  Pending& pending = found->second;
+  pending.first_valid = cycle;
+  if (monitor) monitor->response_valid(sm_, pending.request, response, cycle);
+
+  // the hint carries epoch_o of the instant the read was performed
+  if (response.kind == kRspReadData && response.status == kStatusOk && response.hint && epoch_known_ &&
+      (response.epoch < pending.accept_epoch || response.epoch > epoch_))
+    ERROR("sm%d: read of %llx accepted in epoch %llu and answered in epoch %llu carries hint epoch %llu", sm_,
+          (unsigned long long)pending.request.addr, (unsigned long long)pending.accept_epoch,
+          (unsigned long long)epoch_, (unsigned long long)response.epoch);
 }
 
 void L1::handle_response(const Response& response, uint64_t cycle) {
@@ -397,6 +436,7 @@ void L1::handle_response(const Response& response, uint64_t cycle) {
   completion.data = response.data;
   completion.issue = pending.issue;
   completion.accept = pending.accept;
+  completion.first_valid = pending.first_valid ? pending.first_valid : cycle;
   completion.done = cycle;
 
   switch (request.kind) {
@@ -407,9 +447,6 @@ void L1::handle_response(const Response& response, uint64_t cycle) {
       if (request.scope == kScopeSystem && (response.tracked || response.hint))
         ERROR("sm%d: system-scope read of %llx delivered %s", sm_, (unsigned long long)request.addr,
               response.tracked ? "tracked" : "with a victim-fill hint");
-      if (response.hint && epoch_known_ && response.epoch > epoch_)
-        ERROR("sm%d: hint epoch %llu ahead of the epoch output %llu", sm_,
-              (unsigned long long)response.epoch, (unsigned long long)epoch_);
       if (!ok) break;
       if (response.tracked) tracked_reads++;
       if (response.hint) hinted_reads++;
@@ -449,7 +486,9 @@ void L1::handle_response(const Response& response, uint64_t cycle) {
         // performed in the slice, but memory may keep the old bytes
         ref_.mark_uncertain(pending.write);
       } else {
+        // the own copy took the bytes at issue, but the store was not performed
         ref_.ack_write(pending.write, cycle, false);
+        drop(sector_of(request.addr), false);
       }
       break;
     }

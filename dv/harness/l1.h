@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "config.h"
+#include "monitor.h"
 #include "refmodel.h"
 #include "rng.h"
 
@@ -22,6 +23,9 @@ struct L1Settings {
   int inv_max_delay = 12;
   int credit_min_delay = 0;
   int credit_max_delay = 8;
+  // now and then a credit is held much longer, as an L1 with a busy buffer would
+  double credit_long_chance = 0.0;
+  int credit_long_delay = 400;
   int max_outstanding = 24;
   // rule 4 of the L1 obligations; switched off only to show that a check catches its absence
   bool own_access_poisons = true;
@@ -41,6 +45,7 @@ struct Completion {
   uint64_t epoch = 0;
   uint64_t issue = 0;
   uint64_t accept = 0;
+  uint64_t first_valid = 0;
   uint64_t done = 0;
 };
 
@@ -59,11 +64,14 @@ class L1 {
     bool hint = false;
     uint64_t epoch = 0;
     uint64_t delivered = 0;
+    // bytes the own stores wrote since delivery, which other sms' writes need not order against
+    uint32_t own = 0;
   };
 
   L1(int sm, Rng& rng, RefModel& ref);
 
   L1Settings settings;
+  InvariantMonitor* monitor = nullptr;
   std::function<void(int sm, int write)> on_write_ack;
   std::function<void(int sm, uint64_t sector, const Sector& data)> on_read_data;
 
@@ -90,8 +98,8 @@ class L1 {
   std::vector<Event> received;
   std::vector<Event> acknowledged;
   std::function<void(const Invalidation& inv, uint64_t cycle)> on_invalidation;
-  std::function<void(int job, uint64_t line, int change)> job_monitor;
   uint64_t stale_hints_cleared = 0;
+  uint64_t expired_hints = 0;
   uint64_t discarded_reads = 0;
   bool holds_tracked(uint64_t line) const;
   uint64_t ack_cycle(uint64_t line, uint64_t after = 0) const;
@@ -131,6 +139,8 @@ class L1 {
     uint64_t seq = 0;
     uint64_t issue = 0;
     uint64_t accept = 0;
+    uint64_t accept_epoch = 0;
+    uint64_t first_valid = 0;
     uint64_t acquire = 0;
     int write = -1;
     int atomic = -1;
@@ -149,6 +159,7 @@ class L1 {
   void install(uint64_t sector, const Copy& copy);
   void drop(uint64_t sector, bool send_victim);
   void poison_line(uint64_t line);
+  void note_response(const Response& response, uint64_t cycle);
   void handle_response(const Response& response, uint64_t cycle);
   void process_invalidations(uint64_t cycle);
 

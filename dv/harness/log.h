@@ -21,8 +21,15 @@ class Log {
   std::map<const char*, int> per_kind;
   int abort_after = 2000;
   bool verbose = false;
+  // a self-test of a checker counts its errors here instead
+  bool muted = false;
+  int captured = 0;
 
   void error(const char* format, ...) __attribute__((format(printf, 2, 3))) {
+    if (muted) {
+      captured++;
+      return;
+    }
     errors++;
     if (errors == abort_after) throw std::runtime_error("too many errors, test stopped");
     // a few of each kind, so one frequent fault does not hide the others

@@ -71,12 +71,14 @@ int main(int argc, char** argv) {
   Tb tb(seed, argc, argv);
   try {
     chosen->body(tb);
+    tb.final_check();
     if (!tb.checked) tb.check(false);
   } catch (const std::exception& error) {
     ERROR("exception: %s", error.what());
   }
   tb.check_assertions();
   int errors = Log::get().errors;
+  if (errors == tb.missed_targets()) tb.print_measurements();
   std::printf("TEST %s %s seed %llu %s: %d errors, %llu cycles, %llu loads and %llu bytes checked\n",
               chosen->name.c_str(), kCfg.name, (unsigned long long)seed, errors ? "FAIL" : "PASS", errors,
               (unsigned long long)tb.cycle, (unsigned long long)tb.ref.checked_loads,

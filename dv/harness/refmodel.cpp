@@ -1,6 +1,7 @@
 #include "refmodel.h"
 
 #include <algorithm>
+#include <cstdio>
 #include <cstring>
 #include <unordered_set>
 
@@ -173,6 +174,22 @@ bool RefModel::definitely_older(uint64_t sector, int byte, uint8_t older, uint8_
   return older_ack != kNever && older_ack < newer_accept;
 }
 
+std::string RefModel::history(uint64_t sector, int byte) const {
+  std::string text;
+  auto found = sector_writes_.find(sector);
+  if (found == sector_writes_.end()) return text;
+  for (int id : found->second) {
+    const Write& write = writes_[id];
+    if (!((write.mask >> byte) & 1u)) continue;
+    char entry[120];
+    std::snprintf(entry, sizeof(entry), " [sm%d %02x @%llu-%llu%s%s%s]", write.sm, write.data.b[byte],
+                  (unsigned long long)write.accept, (unsigned long long)write.ack, write.atomic >= 0 ? " atomic" : "",
+                  write.failed ? " failed" : "", write.uncertain ? " uncertain" : "");
+    if (text.size() < 900) text += entry;
+  }
+  return text;
+}
+
 std::set<uint64_t> RefModel::written_lines() const {
   std::set<uint64_t> lines;
   for (auto& write : writes_) lines.insert(write.sector >> 2);
@@ -238,6 +255,19 @@ class Serializer {
     }
   };
 
+  static uint64_t apply(const Step& step, uint64_t value) {
+    if (step.atomic) {
+      uint64_t lane_mask = size_mask(step.size);
+      uint64_t current = (value >> (8 * step.offset)) & lane_mask;
+      uint64_t result = RefModel::apply_atomic(step.op, step.size, current, step.operand, step.compare);
+      return (value & ~(lane_mask << (8 * step.offset))) | (result << (8 * step.offset));
+    }
+    for (int b = 0; b < 8; b++)
+      if ((step.byte_mask >> b) & 1u)
+        value = (value & ~(uint64_t{0xff} << (8 * b))) | (uint64_t{step.values[b]} << (8 * b));
+    return value;
+  }
+
   bool ready(size_t i, uint64_t earliest_ack) const {
     if (steps_[i].accept > earliest_ack) return false;
     return previous_[i] < 0 || placed_[previous_[i]];
@@ -250,6 +280,22 @@ class Serializer {
     uint64_t earliest_ack = kNever;
     for (size_t j = 0; j < steps_.size(); j++)
       if (!placed_[j]) earliest_ack = std::min(earliest_ack, steps_[j].ack);
+
+    // a ready step that leaves the value as it is can go first in any order that works, so it is not branched on
+    for (size_t i = 0; i < steps_.size(); i++) {
+      if (placed_[i] || !ready(i, earliest_ack) || apply(steps_[i], value) != value) continue;
+      if (steps_[i].atomic && ((value >> (8 * steps_[i].offset)) & size_mask(steps_[i].size)) != steps_[i].observed)
+        continue;
+      placed_[i] = 1;
+      order_.push_back(static_cast<int>(i));
+      values_.push_back(value);
+      if (search(value, depth + 1, placed_hash ^ steps_[i].key)) return true;
+      placed_[i] = 0;
+      order_.pop_back();
+      values_.pop_back();
+      return false;
+    }
+
     for (size_t i = 0; i < steps_.size(); i++) {
       if (placed_[i] || !ready(i, earliest_ack)) continue;
       const Step& step = steps_[i];

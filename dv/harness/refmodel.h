@@ -80,6 +80,9 @@ class RefModel {
   // can this byte of another sm's tracked copy still be current once write id is acknowledged
   bool value_may_follow(int id, int byte, uint8_t value) const;
 
+  // the writes of one byte, for error messages
+  std::string history(uint64_t sector, int byte) const;
+
   // every write that could have left older is acknowledged before any that could have left newer
   bool definitely_older(uint64_t sector, int byte, uint8_t older, uint8_t newer, uint64_t now) const;
 

@@ -36,18 +36,35 @@ void MshrWall::release_all() {
   for (uint64_t line : lines_) tb_.mem.release_reads(line);
 }
 
+void clear_of_boundary(Tb& tb, uint64_t cycles) {
+  for (int wait = 0; wait < 70000; wait++) {
+    uint64_t next = tb.monitor.next_window_boundary(tb.cycle);
+    bool known = next != 0 && tb.cycle > 0;
+    if (known && next > tb.cycle + cycles && tb.monitor.next_window_boundary(tb.cycle - 1) == next) return;
+    tb.step();
+  }
+  ERROR("no cycle clear of a window boundary was found");
+}
+
+void write_budget_register(Tb& tb, uint32_t addr, uint32_t value) {
+  // the access phase ends two cycles after the start
+  clear_of_boundary(tb, 4);
+  tb.apb_write(addr, value);
+}
+
 uint64_t throttle(Tb& tb, uint32_t budget, uint32_t window) {
   tb.run_until([&] { return tb.first_epoch_advance() != 0; }, 2 * static_cast<uint64_t>(kCfg.epoch_cycles),
                "the first epoch advance, which fixes the window phase");
-  uint64_t start = tb.first_epoch_advance() - static_cast<uint64_t>(kCfg.epoch_cycles);
+
+  // both writes land inside one window, so both take effect at its end
+  clear_of_boundary(tb, 10);
   tb.apb_write(reg::kBudget, budget);
   tb.apb_write(reg::kWindow, window);
-  uint64_t written = tb.apb_access_cycle();
-
-  // the reset window of 256 cycles ends first, then the new windows follow
-  uint64_t boundary = start;
-  while (boundary <= written) boundary += 256;
-  while (boundary + 2 <= tb.cycle) boundary += window;
+  uint64_t boundary = tb.monitor.next_window_boundary(tb.apb_access_cycle());
+  if (!boundary) {
+    ERROR("throttle: the window boundaries are unknown");
+    return tb.cycle;
+  }
   tb.run(boundary + 2 - tb.cycle);
   return boundary;
 }

@@ -39,6 +39,12 @@ class MshrWall {
 // sets BUDGET and WINDOW and waits for the start of a window with the new values
 uint64_t throttle(Tb& tb, uint32_t budget, uint32_t window);
 
+// waits until the next window boundary is at least cycles away and the last one a few cycles past
+void clear_of_boundary(Tb& tb, uint64_t cycles);
+
+// a BUDGET or WINDOW write placed clear of window boundaries, so that its window is known
+void write_budget_register(Tb& tb, uint32_t addr, uint32_t value);
+
 // fixed delay from the arrival of an invalidation to its acknowledge
 void ack_delay(Tb& tb, int sm, int cycles);
 

@@ -33,16 +33,7 @@ Tb::Tb(uint64_t seed, int argc, char** argv)
     l1.back()->on_read_data = [this](int reader, uint64_t sector, const Sector& data) {
       check_read_delivery(reader, sector, data);
     };
-    l1.back()->job_monitor = [this](int job, uint64_t line, int change) {
-      auto& entry = jobs_[job];
-      if (change > 0 && entry.second > 0 && entry.first != line)
-        ERROR("job %d sent an invalidation of line %llx while invalidations of line %llx under the same "
-              "index are unacknowledged",
-              job, (unsigned long long)line, (unsigned long long)entry.first);
-      entry.first = line;
-      entry.second += change;
-      if (entry.second <= 0) jobs_.erase(job);
-    };
+    l1.back()->monitor = &monitor;
   }
   // rst_ni falls before the first edge, so the slice never runs from its random state
   top->clk_i = 0;
@@ -76,14 +67,38 @@ Tb::~Tb() {
 void Tb::measure(const std::string& name, double value, const std::string& relation, double target) {
   measurements.push_back({name, value, relation, target, true});
   bool met = relation == ">=" ? value >= target : value <= target;
-  std::printf("MEASURE %s %s %.3f target %s %.3f %s\n", kCfg.name, name.c_str(), value,
-              relation.c_str(), target, met ? "met" : "MISSED");
-  if (!met) ERROR("%s %.3f misses its target %s %.3f", name.c_str(), value, relation.c_str(), target);
+  if (met) return;
+  missed_targets_++;
+  ERROR("%s %.3f misses its target %s %.3f", name.c_str(), value, relation.c_str(), target);
 }
 
-void Tb::report(const std::string& name, double value) {
-  measurements.push_back({name, value, "", 0, false});
-  std::printf("MEASURE %s %s %.3f no-target\n", kCfg.name, name.c_str(), value);
+void Tb::report(const std::string& name, double value) { measurements.push_back({name, value, "", 0, false}); }
+
+void Tb::print_measurements() const {
+  for (const Measurement& entry : measurements) {
+    if (!entry.has_target) {
+      std::printf("MEASURE %s %s %.3f no-target\n", kCfg.name, entry.name.c_str(), entry.value);
+      continue;
+    }
+    bool met = entry.relation == ">=" ? entry.value >= entry.target : entry.value <= entry.target;
+    std::printf("MEASURE %s %s %.3f target %s %.3f %s\n", kCfg.name, entry.name.c_str(), entry.value,
+                entry.relation.c_str(), entry.target, met ? "met" : "MISSED");
+  }
+}
+
+void Tb::final_check() {
+  // hooks and timed actions of the test body may refer to its locals, which are gone now
+  hooks.clear();
+  events_.clear();
+  if (powered_ && rst_n_) drain();
+  monitor.finish(cycle);
+  const InvariantMonitor::Counts& counts = monitor.counts;
+  INFO("monitor: %llu invalidations, %llu stores and %llu reads waited for one, %llu memory reads after one, "
+       "%llu quiet reads checked tracked and %llu hinted, %llu budget eras checked",
+       (unsigned long long)counts.invalidations, (unsigned long long)counts.store_waits,
+       (unsigned long long)counts.read_waits, (unsigned long long)counts.ar_waits,
+       (unsigned long long)counts.quiet_tracked, (unsigned long long)counts.quiet_hinted,
+       (unsigned long long)counts.budget_eras);
 }
 
 uint64_t Tb::line_in_set(uint64_t high, uint32_t set) {
@@ -127,11 +142,12 @@ void Tb::check_tracked_copies(int writer, int write) {
       continue;
     }
     for (int byte = 0; byte < kSectorBytes; byte++) {
-      if (!((record.mask >> byte) & 1u)) continue;
+      if (!((record.mask >> byte) & 1u) || ((copy->own >> byte) & 1u)) continue;
       if (!ref.value_may_follow(write, byte, copy->data.b[byte])) {
-        ERROR("sm%d holds a stale tracked copy of sector %llx (byte %d = %02x) when sm%d's store is "
-              "acknowledged",
-              sm, (unsigned long long)record.sector, byte, copy->data.b[byte], writer);
+        ERROR("sm%d holds a stale tracked copy of sector %llx (byte %d = %02x) delivered @%llu when sm%d's store "
+              "is acknowledged; writes:%s",
+              sm, (unsigned long long)record.sector, byte, copy->data.b[byte], (unsigned long long)copy->delivered,
+              writer, ref.history(record.sector, byte).c_str());
         break;
       }
     }
@@ -144,11 +160,12 @@ void Tb::check_read_delivery(int reader, uint64_t sector, const Sector& data) {
     const L1::Copy* copy = l1[sm]->copy(sector);
     if (!copy || !copy->tracked) continue;
     for (int byte = 0; byte < kSectorBytes; byte++) {
-      if (copy->data.b[byte] == data.b[byte]) continue;
+      if (copy->data.b[byte] == data.b[byte] || ((copy->own >> byte) & 1u)) continue;
       if (ref.definitely_older(sector, byte, copy->data.b[byte], data.b[byte], cycle)) {
         ERROR("sm%d was sent sector %llx newer (byte %d = %02x) than the tracked copy that sm%d "
-              "still holds (%02x)",
-              reader, (unsigned long long)sector, byte, data.b[byte], sm, copy->data.b[byte]);
+              "delivered @%llu still holds (%02x); writes:%s",
+              reader, (unsigned long long)sector, byte, data.b[byte], sm, (unsigned long long)copy->delivered,
+              copy->data.b[byte], ref.history(sector, byte).c_str());
         break;
       }
     }
@@ -199,7 +216,10 @@ void Tb::step() {
       if (!epoch_started_ && (since < static_cast<uint64_t>(kCfg.epoch_cycles) ||
                               since > static_cast<uint64_t>(kCfg.epoch_cycles) + 16))
         ERROR("first epoch_o advance %llu cycles after rst_ni rose", (unsigned long long)since);
-      if (!epoch_started_) first_epoch_advance_ = cycle;
+      if (!epoch_started_) {
+        first_epoch_advance_ = cycle;
+        monitor.epoch_advanced(cycle);
+      }
       epoch_started_ = true;
       epoch_change_cycle_ = cycle;
       epoch_ = epoch;
@@ -209,6 +229,14 @@ void Tb::step() {
   if (powered_ && rst_n_) {
     for (auto& cache : l1) cache->sample(top, cycle);
     mem.sample(top, cycle);
+    if (top->axi_arvalid_o) {
+      if (!ar_waiting_) ar_first_valid_ = cycle;
+      ar_waiting_ = !top->axi_arready_i;
+      if (top->axi_arready_i) monitor.read_address(line_of(top->axi_araddr_o), ar_first_valid_, cycle);
+    } else {
+      ar_waiting_ = false;
+    }
+    monitor.end_cycle(cycle);
   }
 
   // the rising edge gets a time slot of its own, so assertions sample the inputs driven above
@@ -274,12 +302,14 @@ void Tb::assert_reset() {
   epoch_started_ = false;
   first_epoch_advance_ = 0;
   events_.clear();
-  jobs_.clear();
+  monitor.reset_asserted(cycle);
+  ar_waiting_ = false;
   mem.writeback_bursts = 0;
   for (auto& cache : l1) cache->invalidations = 0;
 }
 
 void Tb::release_reset() {
+  monitor.reset_released(cycle);
   rst_n_ = true;
   release_cycle_ = cycle;
   epoch_change_cycle_ = cycle;
@@ -346,6 +376,7 @@ uint32_t Tb::apb_read(uint32_t addr, bool* slverr) {
 void Tb::apb_write(uint32_t addr, uint32_t data, bool* slverr) {
   bool error = false;
   apb_transfer(true, addr, data, nullptr, &error);
+  if (!error) monitor.register_write(addr & 0xffcu, data, apb_access_cycle_);
   if (slverr)
     *slverr = error;
   else if (error)

@@ -11,6 +11,7 @@
 #include "axi_mem.h"
 #include "config.h"
 #include "l1.h"
+#include "monitor.h"
 #include "refmodel.h"
 #include "rng.h"
 
@@ -33,6 +34,7 @@ class Tb {
   Rng rng;
   AxiMemory mem;
   RefModel ref;
+  InvariantMonitor monitor;
   std::vector<std::unique_ptr<L1>> l1;
   uint64_t cycle = 0;
   std::vector<Measurement> measurements;
@@ -70,8 +72,14 @@ class Tb {
   void check_counters();
   void check_assertions();
 
+  // figures are printed at the end, and only by a run whose sole errors are missed targets
   void measure(const std::string& name, double value, const std::string& relation, double target);
   void report(const std::string& name, double value);
+  int missed_targets() const { return missed_targets_; }
+  void print_measurements() const;
+
+  // end of every test: nothing may stay outstanding, and the last reset era gets its budget check
+  void final_check();
 
   // addresses
   static uint64_t line_in_set(uint64_t high, uint32_t set);
@@ -104,6 +112,7 @@ class Tb {
   uint64_t apb_access_cycle_ = 0;
   uint64_t first_epoch_advance_ = 0;
   std::multimap<uint64_t, std::function<void()>> events_;
-  // line and unacknowledged invalidations of every job index in use
-  std::map<int, std::pair<uint64_t, int>> jobs_;
+  int missed_targets_ = 0;
+  bool ar_waiting_ = false;
+  uint64_t ar_first_valid_ = 0;
 };

@@ -203,6 +203,18 @@ BXW_TEST(random_inclusive) {
   traffic.start();
   tb.run_until([&] { return traffic.done(); }, 400000, "random traffic to be issued");
   finish(tb, traffic.atomic_lines());
+  uint64_t tracked = 0;
+  uint64_t invalidations = 0;
+  for (auto& cache : tb.l1) {
+    tracked += cache->tracked_reads;
+    invalidations += cache->invalidations;
+  }
+  const auto& counts = tb.monitor.counts;
+  if (!tracked || !invalidations || !counts.store_waits || !counts.quiet_tracked)
+    ERROR("inclusive traffic gave %llu tracked reads, %llu invalidations, %llu stores that waited for one and %llu "
+          "quiet reads",
+          (unsigned long long)tracked, (unsigned long long)invalidations, (unsigned long long)counts.store_waits,
+          (unsigned long long)counts.quiet_tracked);
 }
 
 BXW_TEST(random_exclusive) {
@@ -225,7 +237,7 @@ BXW_TEST(random_exclusive) {
     hinted += cache->hinted_reads;
     fills += cache->victim_fills;
   }
-  if (hinted == 0 || fills == 0)
-    ERROR("forced exclusive traffic gave %llu hinted reads and %llu victim fills", (unsigned long long)hinted,
-          (unsigned long long)fills);
+  if (hinted == 0 || fills == 0 || tb.monitor.counts.quiet_hinted == 0)
+    ERROR("forced exclusive traffic gave %llu hinted reads, %llu victim fills and %llu quiet reads",
+          (unsigned long long)hinted, (unsigned long long)fills, (unsigned long long)tb.monitor.counts.quiet_hinted);
 }

@@ -11,7 +11,7 @@ BXW_TEST(corner_victim_fill_meets_mshr_store) {
   const char* name = "victim fill against a store in an MSHR";
   tb.apb_write(reg::kPolicy, reg::kPolicyExclusive);
   int held = 0;
-  for (int delay = -3; delay <= 8; delay++) {
+  for (int delay = -3; delay <= 16; delay++) {
     uint64_t line = tb.fresh_line(static_cast<uint32_t>(360 + delay + 3) % kCfg.sets);
     uint64_t addr = line * kLineBytes + 32;
     do_load(tb, 1, addr);
@@ -28,17 +28,19 @@ BXW_TEST(corner_victim_fill_meets_mshr_store) {
     tb.at(static_cast<uint64_t>(static_cast<int64_t>(start) + delay), [&, addr, hinted, fill] {
       tb.l1[0]->raw_victim_fill(addr, hinted.data, hinted.epoch, handler_of(fill));
     });
+    // a fill accepted a hit latency after the store and answered while the store still waits meets it in its MSHR
     tb.run_until([&] { return fill->done; }, 3000, "the victim fill acknowledge");
-    uint64_t ar = tb.mem.first_ar(line, start);
-    if (fill->done && ar && fill->result.accept > ar && !store->done) held++;
+    bool waiting = fill->done && !store->done;
     tb.mem.release_reads(line);
     tb.run_until([&] { return store->done; }, 3000, "the store");
+    uint64_t ar = tb.mem.first_ar(line, start);
+    if (waiting && store->done && ar && fill->result.accept >= store->result.accept + 10) held++;
     tb.l1[3]->acquire();
     Completion seen = do_load(tb, 3, addr);
     if (seen.status == kStatusOk && !same_bytes(seen.data, data, 0xff00ff00u))
       ERROR("%s: delay %d: the victim fill overwrote the store", name, delay);
   }
-  if (!held) ERROR("%s: no victim fill was accepted while the store waited in its MSHR", name);
+  if (held < 3) ERROR("%s: only %d victim fills were accepted while the store waited for its fill", name, held);
   finish(tb);
 }
 
@@ -61,20 +63,24 @@ BXW_TEST(corner_mode_change_in_flight) {
   tb.run_until([&] { return during->done && store->done; }, 4000, "the read during the job");
   uint64_t ack = tb.l1[1]->ack_cycle(x);
   if (during->done && during->result.accept < ack) {
-    if (during->result.tracked || during->result.hint)
-      ERROR("%s: read during the job delivered %s", name, during->result.tracked ? "tracked" : "hinted");
+    // performed during the job the line is still inclusive, performed after it the line has no sharers left
+    if (during->result.tracked) ERROR("%s: read accepted during the job delivered tracked", name);
+    if (during->result.first_valid <= ack)
+      ERROR("%s: read during the job got its data @%llu before the job completed @%llu", name,
+            (unsigned long long)during->result.first_valid, (unsigned long long)ack);
   } else if (during->done) {
     ERROR("%s: the read was accepted after the job completed, so the case was not reached", name);
   }
 
-  // once the job is done and the line has no sharers it takes the exclusive mode
+  // sm0 was no sharer, so once the job is done the line has none and takes the exclusive mode
   ack_delay(tb, 1, 4);
   tb.drain();
-  tb.l1[4]->load(addr + 64);
-  tb.drain();
+  Completion first = do_load(tb, 4, addr + 64);
   Completion after = do_load(tb, 5, addr + 64);
-  if (after.status == kStatusOk && !after.hint)
-    ERROR("%s: line without sharers did not take the exclusive mode of its region", name);
+  for (const Completion* read : {&first, &after})
+    if (read->status == kStatusOk && (!read->hint || read->tracked))
+      ERROR("%s: read of the line without sharers after the job delivered %s", name,
+            read->tracked ? "tracked" : "without a hint");
   tb.apb_write(reg::forced_ctrl(0), 0);
   finish(tb);
 }
@@ -82,17 +88,19 @@ BXW_TEST(corner_mode_change_in_flight) {
 BXW_TEST(corner_budget_miss_sharers) {
   boot(tb);
   const char* name = "budget exhausted with a miss on a shared frame";
-  throttle(tb, 1, 4000);
+  const uint32_t window = 4000;
+  uint64_t boundary = throttle(tb, 1, window);
   uint32_t set = 380 % kCfg.sets;
   uint64_t token = tb.fresh_line(381 % kCfg.sets);
   expect_tracked(do_load(tb, 1, token * kLineBytes), name);
   do_store(tb, 2, token * kLineBytes, 0x1u, random_sector(tb.rng));
+  if (!received_invalidation(tb, 1, token)) ERROR("%s: sm1 did not spend its token", name);
 
   // every way of the set holds a line that sm1 shares
   std::vector<uint64_t> shared;
   for (int way = 0; way < kCfg.ways; way++) {
     shared.push_back(tb.fresh_line(set));
-    do_load(tb, 1, shared.back() * kLineBytes);
+    expect_tracked(do_load(tb, 1, shared.back() * kLineBytes), name);
   }
   uint64_t miss_line = tb.fresh_line(set);
   auto miss = tracker();
@@ -108,22 +116,30 @@ BXW_TEST(corner_budget_miss_sharers) {
     if (hit.status == kStatusOk && !miss->done) hits++;
   }
   tb.run_until([&] { return miss->done; }, 9000, "the miss on a shared frame");
+
+  // the eviction waits for the next window, and the miss for the eviction
   uint64_t received = 0;
-  for (uint64_t line : shared) received = std::max(received, tb.l1[1]->receive_cycle(line, start));
-  uint64_t ar = tb.mem.first_ar(miss_line, start);
+  uint64_t acked = 0;
+  for (uint64_t line : shared) {
+    received = std::max(received, tb.l1[1]->receive_cycle(line, start));
+    acked = std::max(acked, tb.l1[1]->ack_cycle(line, start));
+  }
   if (!received) {
     ERROR("%s: no line of the set was evicted with an invalidation to sm1", name);
   } else {
-    uint64_t acked = 0;
-    for (uint64_t line : shared) acked = std::max(acked, tb.l1[1]->ack_cycle(line, start));
-    if (!ar || ar <= acked)
-      ERROR("%s: the miss read memory @%llu before sm1 acknowledged the eviction @%llu", name, (unsigned long long)ar,
-            (unsigned long long)acked);
-    if (received < start + 200) ERROR("%s: the eviction was not held by the budget", name);
+    if (received + 2 < boundary + window)
+      ERROR("%s: sm1 received the eviction @%llu, before its next window @%llu", name, (unsigned long long)received,
+            (unsigned long long)(boundary + window));
+    if (miss->done && (!acked || miss->result.first_valid <= acked))
+      ERROR("%s: the miss was answered @%llu before sm1 acknowledged the eviction @%llu", name,
+            (unsigned long long)miss->result.first_valid, (unsigned long long)acked);
+    INFO("%s: eviction received @%llu and acknowledged @%llu, AR of the miss @%llu, miss answered @%llu", name,
+         (unsigned long long)received, (unsigned long long)acked,
+         (unsigned long long)tb.mem.first_ar(miss_line, start), (unsigned long long)miss->result.first_valid);
   }
   if (hits < 20) ERROR("%s: only %d of 20 hits of other traffic completed while the miss waited", name, hits);
-  tb.apb_write(reg::kBudget, 256);
-  tb.apb_write(reg::kWindow, 256);
+  write_budget_register(tb, reg::kBudget, 256);
+  write_budget_register(tb, reg::kWindow, 256);
   finish(tb);
 }
 
@@ -190,6 +206,14 @@ BXW_TEST(corner_reset_invalidations) {
         ERROR("%s: an invalidation reached an L1 after the reset with no request to cause it", name);
     Completion back = do_load(tb, 2, probe * kLineBytes);
     if (back.status == kStatusOk && !same_bytes(back.data, data)) ERROR("%s: store after the reset lost", name);
+
+    // the sharers from before the reset are gone, so a store invalidates only the new reader
+    expect_tracked(do_load(tb, 1, lines[0] * kLineBytes), name);
+    do_store(tb, 0, lines[0] * kLineBytes, 0xfu, random_sector(tb.rng));
+    for (int sm = 0; sm < kCfg.num_sm; sm++)
+      if (static_cast<int>(tb.l1[sm]->received.size()) != (sm == 1 ? 1 : 0))
+        ERROR("%s: round %d: sm%d got %zu invalidations from a store after the reset", name, round, sm,
+              tb.l1[sm]->received.size());
   }
   finish(tb);
 }

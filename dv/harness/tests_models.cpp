@@ -40,14 +40,15 @@ BXW_TEST(model_ce1_writer_own_copy) {
     ERROR("%s: sm0 acknowledged before the eviction reached sm1, so the case was not reached", name);
 
   tb.run_until([&] { return store->done; }, 8000, "the store acknowledge");
+  sm0_ack = tb.l1[0]->ack_cycle(x);
   uint64_t sm1_ack = tb.l1[1]->ack_cycle(x);
   if (store->done && evicted) {
     // the order of the writer's acknowledge and its own invalidation is not specified, so it is reported
     INFO("%s: store acknowledged at %llu, sm0 acknowledged at %llu, sm1 its own eviction at %llu", name,
-         (unsigned long long)store->result.done, (unsigned long long)sm0_ack, (unsigned long long)sm1_ack);
-    if (sm0_ack && store->result.done < sm0_ack)
+         (unsigned long long)store->result.first_valid, (unsigned long long)sm0_ack, (unsigned long long)sm1_ack);
+    if (!sm0_ack || store->result.first_valid <= sm0_ack)
       ERROR("%s: store acknowledged at %llu before sm0 acknowledged its invalidation at %llu", name,
-            (unsigned long long)store->result.done, (unsigned long long)sm0_ack);
+            (unsigned long long)store->result.first_valid, (unsigned long long)sm0_ack);
   }
   tb.drain(20000);
   ack_delay(tb, 0, 4);
@@ -192,6 +193,7 @@ BXW_TEST(review_r19_own_store_meets_read) {
 namespace {
 
 struct SweepPoint {
+  int64_t delta;
   int64_t read_after_beat;
   int64_t ar_after_beat;
   bool store_before_free;
@@ -203,10 +205,11 @@ void replay_sweep(Tb& tb, int store_sm, int read_sm, const char* name) {
   MshrWall wall(tb);
   uint32_t set = static_cast<uint32_t>(kCfg.sets - 1);
   std::vector<SweepPoint> points;
-  for (int delta = -6; delta <= 32; delta++) {
+
+  auto run_point = [&](int64_t delta) {
     if (!wall.build(2, set)) {
       ERROR("%s: the MSHRs could not all be occupied", name);
-      break;
+      return false;
     }
     uint64_t line = tb.fresh_line(set);
     uint64_t addr = line * kLineBytes;
@@ -233,44 +236,59 @@ void replay_sweep(Tb& tb, int store_sm, int read_sm, const char* name) {
     uint64_t freed = tb.mem.last_beat(wall.key(), start);
     uint64_t ar = tb.mem.first_ar(line, start);
     if (done && freed && ar) {
-      if (ar < freed) ERROR("%s: delta %d: the line got an MSHR before one was freed", name, delta);
-      points.push_back({static_cast<int64_t>(read->result.accept) - static_cast<int64_t>(freed),
+      if (ar < freed) ERROR("%s: delta %lld: the line got an MSHR before one was freed", name, (long long)delta);
+      points.push_back({delta, static_cast<int64_t>(read->result.accept) - static_cast<int64_t>(freed),
                         static_cast<int64_t>(ar) - static_cast<int64_t>(freed), store->result.accept < freed});
-      DEBUG("%s: delta %d: store accepted @%llu, read @%llu, last beat @%llu, AR @%llu", name, delta,
-            (unsigned long long)store->result.accept, (unsigned long long)read->result.accept,
-            (unsigned long long)freed, (unsigned long long)ar);
       if (store_sm == read_sm && read->result.status == kStatusOk && !same_bytes(read->result.data, data))
-        ERROR("%s: delta %d: the read overtook its own store (accepted @%llu and @%llu, freed @%llu, AR @%llu)",
-              name, delta, (unsigned long long)store->result.accept, (unsigned long long)read->result.accept,
-              (unsigned long long)freed, (unsigned long long)ar);
+        ERROR("%s: delta %lld: the read overtook its own store (accepted @%llu and @%llu, freed @%llu, AR @%llu)",
+              name, (long long)delta, (unsigned long long)store->result.accept,
+              (unsigned long long)read->result.accept, (unsigned long long)freed, (unsigned long long)ar);
       if (own->done && own->result.status == kStatusOk && !same_bytes(own->result.data, other))
-        ERROR("%s: delta %d: sm%d misses its own store to the second sector", name, delta, read_sm);
+        ERROR("%s: delta %lld: sm%d misses its own store to the second sector", name, (long long)delta, read_sm);
     } else if (done) {
-      ERROR("%s: delta %d: no fill freed an MSHR or the line was never read", name, delta);
+      ERROR("%s: delta %lld: no fill freed an MSHR or the line was never read", name, (long long)delta);
     }
     wall.release_all();
-    if (!tb.drain(20000)) break;
+    return tb.drain(20000);
+  };
+
+  // the read is wanted on each of the 12 cycles before the store's AR, which is where the allocation edge falls
+  const int64_t wanted = 12;
+  auto missing = [&] {
+    std::vector<int64_t> gaps;
+    for (int64_t before = 1; before <= wanted; before++) {
+      bool covered = std::any_of(points.begin(), points.end(), [&](const SweepPoint& point) {
+        return point.store_before_free && point.ar_after_beat - point.read_after_beat == before;
+      });
+      if (!covered) gaps.push_back(before);
+    }
+    return gaps;
+  };
+  for (int64_t delta = -6; delta <= 32; delta++)
+    if (!run_point(delta)) return;
+
+  // the AR lag varies from run to run, so further runs are aimed at the gaps from the nearest run
+  for (int extra = 0; extra < 48; extra++) {
+    std::vector<int64_t> gaps = missing();
+    if (gaps.empty() || points.empty()) break;
+    int64_t gap = gaps[static_cast<size_t>(extra) % gaps.size()];
+    const SweepPoint* nearest = &points.front();
+    for (const SweepPoint& point : points) {
+      int64_t distance = std::abs(point.ar_after_beat - point.read_after_beat - gap);
+      if (point.store_before_free &&
+          distance < std::abs(nearest->ar_after_beat - nearest->read_after_beat - gap))
+        nearest = &point;
+    }
+    int64_t offset = nearest->ar_after_beat - nearest->read_after_beat - gap + tb.rng.range(-1, 1);
+    if (!run_point(nearest->delta + offset)) return;
   }
 
-  // the last point reads long after the store has its MSHR, so its AR lag is that of an undisturbed replay
-  if (points.empty()) return;
-  int64_t undisturbed = points.back().ar_after_beat;
-  if (points.back().read_after_beat <= undisturbed)
-    ERROR("%s: the sweep ends before the store's own AR, so the undisturbed replay was not seen", name);
   std::string seen;
   for (const SweepPoint& point : points)
     seen += " " + std::to_string(point.read_after_beat) + ":" + std::to_string(point.ar_after_beat);
   INFO("%s: read accepted and AR issued, in cycles after the last beat that frees the MSHR:%s", name, seen.c_str());
-
-  // the read is accepted on every cycle of the 12 before that AR, so one sweep point has it at T3 on the allocation edge
-  for (int64_t before = 1; before <= 12; before++) {
-    bool covered = std::any_of(points.begin(), points.end(), [&](const SweepPoint& point) {
-      return point.store_before_free && point.read_after_beat == undisturbed - before;
-    });
-    if (!covered)
-      ERROR("%s: no sweep point accepted the read %lld cycles before the AR that an undisturbed replay issues", name,
-            (long long)before);
-  }
+  for (int64_t before : missing())
+    ERROR("%s: in no run was the read accepted %lld cycles before the store's AR", name, (long long)before);
 }
 
 }  // namespace

@@ -40,11 +40,13 @@ BXW_TEST(review_r16_read_waits_for_job) {
   tb.l1[2]->load(x * kLineBytes, kScopeGpu, handler_of(read));
   tb.run_until([&] { return read->done; }, 9000, "sm2's read of x");
   uint64_t sm1_ack = tb.l1[1]->ack_cycle(x);
-  if (read->done) {
-    if (read->result.tracked) ERROR("%s: read of x with a live job delivered tracked", name);
-    if (!sm1_ack || read->result.done <= sm1_ack)
-      ERROR("%s: sm2 got x at %llu before sm1 acknowledged its invalidation (at %llu)", name,
-            (unsigned long long)read->result.done, (unsigned long long)sm1_ack);
+  if (read->done && read->result.status == kStatusOk) {
+    // the order of the read and the store is free, but a read that returns the new x came after the store
+    if (same_bytes(read->result.data, data) && (!sm1_ack || read->result.first_valid <= sm1_ack))
+      ERROR("%s: sm2 got the new x at %llu before sm1 acknowledged its invalidation (at %llu)", name,
+            (unsigned long long)read->result.first_valid, (unsigned long long)sm1_ack);
+    if (!same_bytes(read->result.data, data))
+      INFO("%s: sm2's read was performed before the store and returned the old x", name);
     if (read->result.accept >= tb.l1[1]->receive_cycle(x))
       ERROR("%s: sm2's read was accepted after the invalidation was sent, so the case was not reached", name);
   }
@@ -59,8 +61,8 @@ BXW_TEST(review_r16_read_waits_for_job) {
   Completion seen = do_load(tb, 1, x * kLineBytes);
   if (seen.status == kStatusOk && !same_bytes(seen.data, data))
     ERROR("%s: sm1 loads the old x after acquiring the flag published by sm2", name);
-  tb.apb_write(reg::kBudget, 256);
-  tb.apb_write(reg::kWindow, 256);
+  write_budget_register(tb, reg::kBudget, 256);
+  write_budget_register(tb, reg::kWindow, 256);
   finish(tb);
 }
 
@@ -109,6 +111,7 @@ BXW_TEST(review_r18_late_job_done) {
   boot(tb);
   const char* name = "r18";
   int reached = 0;
+  int during = 0;
   for (int offset = -5; offset <= 5; offset++) {
     uint64_t x = tb.fresh_line(static_cast<uint32_t>(270 + offset + 5) % kCfg.sets);
     uint64_t addr = x * kLineBytes;
@@ -135,24 +138,42 @@ BXW_TEST(review_r18_late_job_done) {
     tb.at(tb.cycle + 150, [&, addr, later] { tb.l1[5]->load(addr + 32, kScopeGpu, handler_of(later)); });
     tb.run_until([&] { return soon->done && later->done && second->done; }, 6000, "the reads during the second job");
     uint64_t sm0_ack = tb.l1[0]->ack_cycle(x, start);
-    if (!received_invalidation(tb, 0, x, start)) {
+    uint64_t sm0_received = tb.l1[0]->receive_cycle(x, start);
+    std::vector<std::pair<int, uint64_t>> tracked_readers;
+    if (!sm0_received) {
       ERROR("%s: offset %d: sm0 was never invalidated, so no second job existed", name, offset);
     } else {
       if (second->done && std::abs(static_cast<int64_t>(second->result.accept) - static_cast<int64_t>(last_ack)) <= 6)
         reached++;
+      int reader = 4;
       for (auto* read : {soon.get(), later.get()}) {
+        int sm = reader++;
         if (!read->done || read->result.status != kStatusOk) continue;
-        if (read->result.tracked)
-          ERROR("%s: offset %d: read of x accepted @%llu delivered tracked while sm0's invalidation was live",
-                name, offset, (unsigned long long)read->result.accept);
-        if (sm0_ack && read->result.done <= sm0_ack)
-          ERROR("%s: offset %d: read data sent @%llu before the job completed @%llu", name, offset,
-                (unsigned long long)read->result.done, (unsigned long long)sm0_ack);
+
+        // a read accepted while sm0's invalidation is out is performed during the job or after it
+        if (sm0_received <= read->result.accept && (!sm0_ack || sm0_ack > read->result.accept)) {
+          during++;
+          if (!sm0_ack || read->result.first_valid <= sm0_ack)
+            ERROR("%s: offset %d: read data sent @%llu before the job completed @%llu", name, offset,
+                  (unsigned long long)read->result.first_valid, (unsigned long long)sm0_ack);
+        }
+        if (read->result.tracked) tracked_readers.push_back({sm, read->result.first_valid});
       }
     }
     for (int sm = 0; sm < 3; sm++) ack_delay(tb, sm, 4);
     tb.drain();
+
+    // a reader delivered tracked, even late, is a sharer that the next store must invalidate
+    Completion follow = do_store(tb, 6, addr + 64, 0xf0u, random_sector(tb.rng));
+    for (auto& entry : tracked_readers) {
+      uint64_t ack = tb.l1[entry.first]->ack_cycle(x, entry.second);
+      if (!ack || ack >= follow.first_valid)
+        ERROR("%s: offset %d: sm%d was delivered x tracked @%llu, but the next store was answered @%llu without "
+              "its acknowledge",
+              name, offset, entry.first, (unsigned long long)entry.second, (unsigned long long)follow.first_valid);
+    }
   }
+  if (!during) ERROR("%s: no read was accepted while the second job was live", name);
   if (!reached) ERROR("%s: no second store was accepted within 6 cycles of the first job's last acknowledge", name);
   finish(tb);
 }
@@ -232,9 +253,11 @@ BXW_TEST(review_r21_epoch_wrap) {
   uint64_t fills = cache.victim_fills;
   cache.drop_all();
   if (cache.victim_fills != fills) ERROR("%s: the L1 model sent a victim fill for a stale hint", name);
+  uint64_t kept_before = read_counter(tb, 3);
   auto fill = tracker();
   cache.raw_victim_fill(addr, hinted->result.data, hinted->result.epoch, handler_of(fill));
   tb.run_until([&] { return fill->done; }, 3000, "the victim fill acknowledge");
+  if (read_counter(tb, 3) != kept_before) ERROR("%s: the victim fill four epochs old was counted as kept", name);
   tb.l1[3]->acquire();
   Completion seen = do_load(tb, 3, addr);
   if (seen.status == kStatusOk && !same_bytes(seen.data, data))
@@ -288,7 +311,9 @@ BXW_TEST(review_r6_budget_refill) {
   tb.l1[0]->store(x * kLineBytes, 0x1u, random_sector(tb.rng));
   tb.run(30);
   uint64_t flood = tb.cycle;
-  for (int i = 0; i < 3 * kCfg.ways; i++) tb.l1[4 + i % (kCfg.num_sm - 4)]->load(tb.fresh_line(set) * kLineBytes);
+  // system-scope reads are never tracked, so evicting them needs no token
+  for (int i = 0; i < 3 * kCfg.ways; i++)
+    tb.l1[4 + i % (kCfg.num_sm - 4)]->load(tb.fresh_line(set) * kLineBytes, kScopeSystem);
   tb.run(400);
   Sector data = random_sector(tb.rng);
   auto store = tracker();
@@ -297,11 +322,11 @@ BXW_TEST(review_r6_budget_refill) {
   uint64_t sm1_ack = tb.l1[1]->ack_cycle(x);
   if (tb.l1[1]->receive_cycle(x) < flood + 400 && tb.l1[1]->receive_cycle(x))
     ERROR("%s: sm1's invalidation was sent before the misses, so the budget did not hold it", name);
-  if (store->done && (!sm1_ack || store->result.done <= sm1_ack))
+  if (store->done && (!sm1_ack || store->result.first_valid <= sm1_ack))
     ERROR("%s: sm2's store acknowledged @%llu while sm1's invalidation of x was unacknowledged until @%llu", name,
-          (unsigned long long)store->result.done, (unsigned long long)sm1_ack);
-  tb.apb_write(reg::kBudget, 256);
-  tb.apb_write(reg::kWindow, 256);
+          (unsigned long long)store->result.first_valid, (unsigned long long)sm1_ack);
+  write_budget_register(tb, reg::kBudget, 256);
+  write_budget_register(tb, reg::kWindow, 256);
   finish(tb);
 }
 
@@ -369,12 +394,18 @@ BXW_TEST(review_r10_victim_epochs) {
   L1& cache = *tb.l1[0];
   cache.settings.rsp_ready = 0.0;
   for (int i = 0; i < 8; i++) cache.load(tb.fresh_line(static_cast<uint32_t>(321 + i) % kCfg.sets) * kLineBytes);
+  uint64_t kept_before = read_counter(tb, 3);
   auto fill = tracker();
   cache.raw_victim_fill(addr, hinted.data, hinted.epoch, handler_of(fill));
   tb.run_until([&] { return cache.epoch() >= epoch + 4; }, 5 * static_cast<uint64_t>(kCfg.epoch_cycles),
                "four epoch advances");
   cache.settings.rsp_ready = 0.8;
   tb.run_until([&] { return fill->done; }, 3000, "the victim fill acknowledge");
+  tb.drain();
+  if (read_counter(tb, 3) != kept_before) ERROR("%s: the stale victim fill was counted as kept", name);
+  if (fill->done && fill->result.accept < tb.first_epoch_advance() + (hinted.epoch + 1) * kCfg.epoch_cycles)
+    INFO("%s: the fill was accepted before epoch_o reached %llu, so only the store rule was needed to drop it", name,
+         (unsigned long long)(hinted.epoch + 2));
   INFO("%s: fill accepted @%llu, acknowledged @%llu, hint epoch %llu", name, (unsigned long long)fill->result.accept,
        (unsigned long long)fill->result.done, (unsigned long long)hinted.epoch);
   for (int sm = 4; sm < 6; sm++) {
@@ -418,6 +449,17 @@ BXW_TEST(review_r11_ack_meets_store) {
     tb.run_until([&] { return second->done; }, 4000, "the store that meets the acknowledge");
     if (second->done && std::abs(static_cast<int64_t>(second->result.accept) - static_cast<int64_t>(ack)) <= 4)
       reached++;
+
+    // sm0 stayed a sharer after its own store, so sm2's store must invalidate it once and wait for it
+    uint64_t sm0_ack = tb.l1[0]->ack_cycle(x, start);
+    if (second->done && (!sm0_ack || sm0_ack >= second->result.first_valid))
+      ERROR("%s: offset %d: sm2's store answered @%llu, sm0 acknowledged its invalidation @%llu", name, offset,
+            (unsigned long long)second->result.first_valid, (unsigned long long)sm0_ack);
+    int sm0_invalidations = 0;
+    for (const L1::Event& event : tb.l1[0]->received)
+      if (event.line == x && event.cycle >= start) sm0_invalidations++;
+    if (sm0_invalidations != 1)
+      ERROR("%s: offset %d: sm0 got %d invalidations of x for the two stores", name, offset, sm0_invalidations);
     ack_delay(tb, 1, 4);
     ack_delay(tb, 6, 4);
     tb.drain();

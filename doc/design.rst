@@ -218,7 +218,7 @@ bound is the smallest of the limits below, in R beats per cycle.
    * - Bound
      - 0.80
      - 0.89
-   * - Measured (seed 34)
+   * - Measured by ``make test`` (``perf_stream``)
      - 0.802
      - 0.846
 

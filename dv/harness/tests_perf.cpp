@@ -59,7 +59,8 @@ BXW_TEST(perf_read_hits) {
 }
 
 static void stream(Tb& tb, int sectors_per_line, const char* name, bool target) {
-  unthrottle(tb, 24);
+  const int outstanding = 24;
+  unthrottle(tb, outstanding);
   tb.mem.settings.fixed_latency = true;
   tb.mem.settings.latency = 400;
   uint64_t set = 0;
@@ -86,6 +87,21 @@ static void stream(Tb& tb, int sectors_per_line, const char* name, bool target) 
     tb.measure(name, rate, ">=", 0.85);
   else
     tb.report(name, rate);
+
+  // regression guard at the streaming bound of the design document: a line costs one
+  // allocation, one append per further sector and the fill-done pass, and the SMs keep
+  // `outstanding` requests over a round trip of at least 425 cycles plus the beats of a line
+  if (sectors_per_line > 1) {
+    double passes = sectors_per_line + 1;
+    double pipeline = std::min(1.0, kBeatsPerLine / passes);
+    double lines = kCfg.num_sm * outstanding / static_cast<double>(sectors_per_line);
+    double round_trip = 425.0 + kBeatsPerLine;
+    double bound = std::min(pipeline, lines * kBeatsPerLine / round_trip);
+    // the memory interleaves ready bursts at random, which lengthens the round trip
+    double margin = bound < pipeline ? 0.07 : 0.03;
+    if (rate < bound - margin)
+      ERROR("%s %.3f is below the streaming bound %.3f less %.2f", name, rate, bound, margin);
+  }
   tb.drain(30000);
   tb.mem.settings.fixed_latency = false;
 }

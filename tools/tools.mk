@@ -4,6 +4,9 @@ TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 SIM_VERILATE ?= poppy verilate
 SIM ?= poppy sim
 
+# one unit testbench run; the test runner fills in the braces
+SIM_UNIT ?= $(SIM) {defines} {sources} --top {top} --seed {seed}
+
 # open tools
 VERILATOR ?= verilator
 SLANG ?= slang

@@ -8,7 +8,7 @@ DV_KNOWN ?= dv/tests/known_issues.txt
 DV_RUN_ARGS ?=
 DV_UNITS ?= dv/unit/units.txt
 DV_UNIT_BUILDS ?= large small
-DV_UNIT_COMMAND ?= $(SIM) {defines} {sources} --top {top} --seed {seed}
+DV_UNIT_COMMAND ?= $(SIM_UNIT)
 
 DV_HARNESS := $(wildcard dv/harness/*.cpp)
 DV_HEADERS := $(wildcard dv/harness/*.h)

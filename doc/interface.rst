@@ -739,7 +739,10 @@ unmapped offsets are 0x038, 0x03C, 0x080 to 0x0FC and 0x130 upwards.
 [47:*n*] of the base, so base bits below *n* are ignored. An SM counts as low
 on budget while its tokens are below ``LOW_MARK``, and victim selection then
 prefers lines without sharers. It does the same while the slice has no room
-for another eviction job. ``LOW_MARK`` affects performance only.
+for another eviction job. While any SM is low on budget, a miss that replaces
+a line never chooses one with sharers or with invalidations outstanding when
+its set holds a line without either that is not waiting for a fill.
+``LOW_MARK`` affects performance only.
 
 ``ERR_ADDR`` holds the byte address of the line of the first error, with bits
 [6:0] zero. It is loaded by an error that occurs while ``ERR_STATUS[1:0]`` is

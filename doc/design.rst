@@ -636,3 +636,34 @@ split into local properties whose conjunction implies it.
        token is sent one in the next cycle) and ``invalidation_has_credit``
        in the top. The invalidation outputs depend only on the job table,
        credits and tokens.
+
+System scope
+------------
+
+A system-scope store that hits is performed at T3 exactly like a GPU-scope
+store, jobs and held responses included, and its sector is left valid and
+clean. T3 also takes a write-back buffer entry and a write tracker entry for
+the write-through (the request is replayed when either is missing) and sends
+the data command with ``through`` set, the entry index and the strobes (every
+strobe when the sector was dirty before the store, otherwise the store mask).
+``bxw_data`` performs the write, copies the merged sector into the write-back
+buffer entry instead of answering, and ``bxw_mshr`` sends the write-through
+(``aw_sector``) once the line has no earlier write outstanding. The store
+acknowledge is made by ``bxw_mshr`` when the B response arrives, with the
+status of the B response, and goes to ``bxw_binv`` as a held response when the
+store was held on a job, otherwise to the router.
+
+A system-scope store that misses allocates an MSHR for its line without a
+target and is replayed. It meets the live MSHR until the fill is done, like
+every system-scope request, and then hits.
+
+A system-scope atomic takes an MSHR without a frame, which is closed from its
+allocation, so every later request to the line is replayed until it frees.
+When the line is resident, T3 reads out its dirty sectors into a write-back
+buffer entry with a tracker entry, puts every sharer (the requester included)
+into an eviction job or merges them into the live job of the line, and
+invalidates the way. The MSHR sends the atomic on the ``amo`` port once the
+readout is complete, its job waits are clear and the write tracker holds no
+write for the line, and it answers with the old value (``RspAtomic``) from
+``amo_done``, with ``StatusBusError`` when the atomic failed. The MSHR is then
+freed. A system-scope ``AmoFadd`` is a bad request.

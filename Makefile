@@ -15,7 +15,7 @@ SDC := syn/bxw.sdc
 # a variable that a missing fragment should have defined stops its target only
 need = $(if $(strip $($(1))),,$(error $(1) is not defined: $(2) is missing))
 
-.PHONY: ci lint elab synth mutants $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab synth mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # the test summary is repeated last, so the closing line counts the tests
 ci:
@@ -32,7 +32,14 @@ ci:
 	echo "ci: lint test elab mutants passed"; \
 	echo "$$summary"
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) regs-check
+
+# the C register header is generated from the register table of the specification
+regs-header:
+	python3 sw/gen_regs.py
+
+regs-check:
+	python3 sw/gen_regs.py --check
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(call need,VERILATOR,tools/tools.mk)

@@ -158,8 +158,8 @@ MSHR life
 5. At T3 the fill-done pass sends one ``DataFillDone`` command that carries
    those descriptors on to ``bxw_data``, which expands it into one bank read
    (or one error response) per descriptor, in order with every other command.
-   Every remaining target is then injected, one per cycle and in arrival
-   order, as an ``OpTarget`` operation with its pool data. Targets never wait
+   Every remaining target is then injected in arrival order, at most one per
+   cycle, as an ``OpTarget`` operation with its pool data. Targets never wait
    for the backlog flag. The operation that ends the MSHR (the last target, or
    the fill-done pass when nothing remains) carries ``last``.
 
@@ -183,6 +183,34 @@ cycle per descriptor, and at most three passes are between T1 and the queue,
 so held-back passes keep the queue below the freeze threshold. The tag
 pipeline then goes on serving requests while descriptors are expanded, instead
 of freezing whole.
+
+The remaining targets of an MSHR begin with its first store or atomic. No job
+can exist on the line of an MSHR at its fill-done pass, so only a read target
+that follows that store or atomic can meet a live job of the line at T3. Such
+a read takes a read slot there without any check, because a target is never
+replayed. The target sequencer therefore lets such a read go only while
+``target_hold_ok`` is high and at most one read is queued ahead of it between
+the sequencer and T1. When ``target_hold_ok`` is low, the MSHR is parked at
+that read with its position, and the sequencer goes on with the next MSHR.
+Parked MSHRs are resumed in order, ahead of MSHRs not yet started, once
+``target_hold_ok`` is high again. Store and atomic targets, the targets of
+other MSHRs, fill-done passes and targets already queued for T1 never wait for
+read slots. Every MSHR with targets left owns a pool entry through its store
+or atomic, so the parked MSHRs never outnumber the pool entries.
+
+A read that passes this check always finds a slot at T3. ``target_hold_ok``
+is registered but exact: it is high in a cycle only when at least four of the
+``Cfg.ReadHolds`` slots are free at the start of that cycle. Slots are taken
+only at T3. From the cycle in which the read leaves the sequencer to the cycle
+in which it reaches T3, the targets that can take a slot before it are the one
+read queued ahead of it and the two operations then in T2 and T3, so at most
+three. A request takes a slot only while ``read_hold_ok`` shows eight free, so
+after the last request ahead of the read at least seven slots are free, and at
+most three targets come between. In either case at least one slot is left for
+the read. At the port this means that such a read is injected in a cycle only
+when at most one other such read was injected from the last earlier cycle with
+``target_hold_ok`` high up to that cycle, so at most two are injected while
+the flag stays low.
 
 Streaming bound
 ---------------
@@ -297,9 +325,9 @@ The sink uses the same name with ``_i``. The top connects them by name.
    * - mshr to tagpipe
      - ``inject_valid``, ``inject_op`` (``op_t``), with ``inject_ready``
        back
-     - Fill-done passes and targets. Wins T1 over ``issue_op``. A target
-       is offered only while ``target_hold_ok`` is high and is withdrawn when
-       it falls, so fill-done passes can go ahead of waiting targets.
+     - Fill-done passes and targets. Wins T1 over ``issue_op``. Fill-done
+       passes and targets take turns, and an offered operation stays offered
+       until it is taken.
    * - tagpipe to ingress
      - ``replay_valid``, ``replay_op`` (``op_t``)
      - An ingress operation that cannot proceed at T3.
@@ -562,8 +590,9 @@ Additional signals
      - A job died and was freed.
    * - binv to mshr
      - ``target_hold_ok``
-     - At least four read slots are free. The MSHR injects a target only
-       while it is high.
+     - At least four read slots are free. A read target that follows a
+       store or atomic of its MSHR leaves the target sequencer only while it
+       is high (see MSHR life).
    * - data to binv
      - ``held_valid``, ``held_index``, ``held_sm``, ``held_rsp``
      - A response of a held command. Always accepted.

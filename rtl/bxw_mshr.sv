@@ -184,7 +184,7 @@ module bxw_mshr
   logic      [     MshrIdWidth-1:0] last_pick_q;
   logic                             p1_valid_q;
   logic      [     MshrIdWidth-1:0] p1_index_q;
-  logic      [   LineAddrWidth-1:0] p1_line_q;
+  logic      [   LineAddrWidth-1:0] p1_line;
   logic                             p2_valid_q;
   logic      [     MshrIdWidth-1:0] p2_index_q;
   logic      [   LineAddrWidth-1:0] p2_line_q;
@@ -476,16 +476,19 @@ module bxw_mshr
       p2_valid_q <= p1_valid_q;
       p2_index_q <= p1_index_q;
       p2_blocked_q <= tracker_read_match || victim_of_line(
-          victim_write, alloc_i.victim_line, p1_line_q
+          victim_write, alloc_i.victim_line, p1_line
       );
       ar_credit_q  <= ar_credit_q - ArCountWidth'(pick_valid) +
           ArCountWidth'(p2_valid_q && p2_blocked) + ArCountWidth'(ar_pop);
     end
   end
 
+  // The line is read with the registered pick, so the 128-entry line mux stays out of the cycle of
+  // the round-robin search. A picked entry is live and cannot be reallocated before it is read.
+  assign p1_line = line_q[p1_index_q];
+
   always_ff @(posedge clk_i) begin
-    p1_line_q <= line_q[pick_index];
-    p2_line_q <= p1_line_q;
+    p2_line_q <= p1_line;
   end
 
   assign p2_blocked = p2_blocked_q || victim_of_line(victim_write, alloc_i.victim_line, p2_line_q);
@@ -682,7 +685,7 @@ module bxw_mshr
       .b_valid_i    (b_valid_i),
       .b_id_i       (b_id_i),
       .b_resp_i     (b_resp_i),
-      .read_line_i  (p1_line_q),
+      .read_line_i  (p1_line),
       .read_match_o (tracker_read_match),
       .cam_line_i   (cam_line_i),
       .cam_hit_o    (tracker_cam_hit_o),
@@ -771,6 +774,9 @@ module bxw_mshr
       ar_push |-> valid_q[p2_index_q] && !issued_q[p2_index_q] && checking_q[p2_index_q]);
   a_ar_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> !ar_full && !ar_almost_full);
+  a_pick_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p1_valid_q |-> valid_q[p1_index_q] && checking_q[p1_index_q] && !issued_q[p1_index_q]);
   a_ar_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(ar_credit_q) + int'(ar_count) + int'(p1_valid_q) + int'(p2_valid_q) == ArDepth);

@@ -57,11 +57,23 @@ module bxw_mshr_targets
   localparam int unsigned TargetQueueCountWidth = $clog2(TargetQueueDepth + 1);
   localparam int unsigned PassPatience = 16;
   localparam int unsigned PassWaitWidth = $clog2(PassPatience + 1);
+  // an entry with targets left owns a pool entry through its first store or atomic
+  localparam int unsigned ParkDepth = Cfg.PoolEntries;
+  localparam int unsigned ParkCountWidth = $clog2(ParkDepth + 1);
+  // target_hold_ok is high while four read slots are free. A read leaves the sequencer with at
+  // most one read queued ahead of it and two operations in T2 and T3, so at most three slots are
+  // taken before it reaches T3. Requests take a slot only while eight are free.
+  localparam int unsigned ReadsAhead = 1;
 
   typedef struct packed {
     logic    store_data;
     target_t target;
   } record_t;
+
+  typedef struct packed {
+    logic [MshrIdWidth-1:0]   index;
+    logic [TargetIdWidth-1:0] next;
+  } park_t;
 
   localparam int unsigned RecordWidth = $bits(record_t);
   localparam int unsigned WordWidth = Targets * RecordWidth;
@@ -101,6 +113,13 @@ module bxw_mshr_targets
   logic                                  replay_almost_full;
   logic    [            MshrIdWidth-1:0] replay_head;
   logic    [        QueueCountWidth-1:0] replay_count;
+  logic                                  park_push;
+  park_t                                 park_entry;
+  park_t                                 park_head;
+  logic                                  park_empty;
+  logic                                  park_full;
+  logic                                  park_almost_full;
+  logic    [         ParkCountWidth-1:0] park_count;
 
   // per-entry injection state
   logic    [                  Mshrs-1:0] remaining_q;
@@ -108,11 +127,15 @@ module bxw_mshr_targets
   logic    [                  Mshrs-1:0] last_sent_q;
 
   // word read
+  logic                                  start_fresh;
+  logic                                  start_resume;
   logic                                  start_targets;
   logic                                  start_filldone;
   logic    [            MshrIdWidth-1:0] start_index;
   logic                                  s1_valid_q;
   logic                                  s1_targets_q;
+  logic                                  s1_resume_q;
+  logic    [          TargetIdWidth-1:0] s1_next_q;
   logic    [            MshrIdWidth-1:0] s1_index_q;
 
   // word decode
@@ -138,9 +161,13 @@ module bxw_mshr_targets
   logic    [          LineAddrWidth-1:0] seq_line_q;
   logic    [                Sectors-1:0] seq_fill_sectors_q;
   record_t                               seq_record;
+  logic                                  seq_read;
+  logic                                  seq_read_ok;
+  logic                                  seq_park;
   logic                                  seq_emit;
   logic                                  seq_emit_last;
   logic                                  seq_free_next;
+  logic    [  TargetQueueCountWidth-1:0] reads_queued_q;
 
   // target build
   logic                                  s2_valid_q;
@@ -167,6 +194,7 @@ module bxw_mshr_targets
   logic                                  target_almost_full;
   logic    [  TargetQueueCountWidth-1:0] target_count;
   op_t                                   target_head;
+  logic                                  target_head_read;
 
   // injection choice
   logic                                  pass_offer;
@@ -327,27 +355,64 @@ module bxw_mshr_targets
       .push_i       (replay_push),
       .data_i       (filldone_index_i),
       .full_o       (replay_full),
-      .pop_i        (start_targets),
+      .pop_i        (start_fresh),
       .data_o       (replay_head),
       .empty_o      (replay_empty),
       .count_o      (replay_count),
       .almost_full_o(replay_almost_full)
   );
 
-  // word read, replays first because they free entries
-  assign seq_free_next  = !seq_active_q || seq_emit_last;
-  assign start_targets  = !replay_empty && seq_free_next && !(s1_valid_q && s1_targets_q);
+  // entries parked at a read target while the read slots are short
+  assign park_entry.index = seq_index_q;
+  assign park_entry.next  = seq_next_q;
+
+  bxw_fifo #(
+      .T         (park_t),
+      .Depth     (ParkDepth),
+      .AlmostFull(ParkDepth)
+  ) u_park_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (park_push),
+      .data_i       (park_entry),
+      .full_o       (park_full),
+      .pop_i        (start_resume),
+      .data_o       (park_head),
+      .empty_o      (park_empty),
+      .count_o      (park_count),
+      .almost_full_o(park_almost_full)
+  );
+
+  // word read, parked entries first while read slots are offered, then targets, which free entries
+  assign seq_free_next = !seq_active_q || seq_emit_last || seq_park;
+  assign start_resume   = !park_empty && target_hold_ok_i && seq_free_next &&
+      !(s1_valid_q && s1_targets_q);
+  assign start_fresh    = !start_resume && !replay_empty && seq_free_next &&
+      !(s1_valid_q && s1_targets_q);
+  assign start_targets = start_resume || start_fresh;
   assign start_filldone = !start_targets && !done_empty && pass_credit_q != '0;
-  assign start_index    = start_targets ? replay_head : done_head;
+
+  always_comb begin
+    start_index = done_head;
+    if (start_resume) begin
+      start_index = park_head.index;
+    end else if (start_fresh) begin
+      start_index = replay_head;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q   <= 1'b0;
       s1_targets_q <= 1'b0;
+      s1_resume_q  <= 1'b0;
+      s1_next_q    <= '0;
       s1_index_q   <= '0;
     end else begin
       s1_valid_q   <= start_targets || start_filldone;
       s1_targets_q <= start_targets;
+      s1_resume_q  <= start_resume;
+      s1_next_q    <= park_head.next;
       s1_index_q   <= start_index;
     end
   end
@@ -412,10 +477,17 @@ module bxw_mshr_targets
 
   assign filldone_push = s1_valid_q && !s1_targets_q;
 
-  // target sequencer, one target per cycle in arrival order
+  // Target sequencer, one target per cycle in arrival order. It starts at the first store or
+  // atomic, and no job can exist on the line before that target, so only the reads it meets can
+  // need a read slot. The entry is parked at such a read while target_hold_ok is low, so other
+  // entries go on.
   assign seq_record    = seq_word_q[seq_next_q*RecordWidth+:RecordWidth];
-  assign seq_emit      = seq_active_q && target_credit_q != '0;
+  assign seq_read      = seq_record.target.kind == ReqRead;
+  assign seq_read_ok   = target_hold_ok_i && reads_queued_q <= TargetQueueCountWidth'(ReadsAhead);
+  assign seq_park      = seq_active_q && seq_read && !target_hold_ok_i;
+  assign seq_emit      = seq_active_q && target_credit_q != '0 && (!seq_read || seq_read_ok);
   assign seq_emit_last = seq_emit && seq_next_q == seq_end_q;
+  assign park_push     = seq_park;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,10 +497,10 @@ module bxw_mshr_targets
       seq_index_q  <= '0;
     end else if (s1_valid_q && s1_targets_q) begin
       seq_active_q <= 1'b1;
-      seq_next_q   <= first_update;
+      seq_next_q   <= s1_resume_q ? s1_next_q : first_update;
       seq_end_q    <= TargetIdWidth'(info_count_i - 1'b1);
       seq_index_q  <= s1_index_q;
-    end else if (seq_emit_last) begin
+    end else if (seq_emit_last || seq_park) begin
       seq_active_q <= 1'b0;
     end else if (seq_emit) begin
       seq_next_q <= seq_next_q + 1'b1;
@@ -490,14 +562,19 @@ module bxw_mshr_targets
   end
 
   // output queues; credits count the operations already launched toward them
+  assign target_head_read = target_head.req.kind == ReqRead;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_credit_q   <= PassCountWidth'(PassDepth);
       target_credit_q <= TargetQueueCountWidth'(TargetQueueDepth);
+      reads_queued_q  <= '0;
     end else begin
       pass_credit_q <= pass_credit_q - PassCountWidth'(start_filldone) + PassCountWidth'(pass_pop);
       target_credit_q <= target_credit_q - TargetQueueCountWidth'(seq_emit) +
           TargetQueueCountWidth'(target_pop);
+      reads_queued_q <= reads_queued_q + TargetQueueCountWidth'(seq_emit && seq_read) -
+          TargetQueueCountWidth'(target_pop && target_head_read);
     end
   end
 
@@ -554,9 +631,9 @@ module bxw_mshr_targets
     end
   end
 
-  // fill-done passes go ahead of held targets, and a waiting target is withdrawn when the hold flag falls
+  // fill-done passes and targets take turns
   assign pass_offer     = !pass_empty && (!cmd_busy_i || pass_stalled_q || pass_due);
-  assign target_offer   = !target_empty && target_hold_ok_i;
+  assign target_offer   = !target_empty;
   assign target_first   = stalled_q ? stalled_target_q : target_turn_q;
   assign choose_target  = target_offer && (!pass_offer || target_first);
   assign inject_valid_o = pass_offer || target_offer;
@@ -647,6 +724,23 @@ module bxw_mshr_targets
       filldone_valid_i |-> done_sent_q[filldone_index_i] && !(filldone_push && s1_index_q == filldone_index_i));
   a_replay_has_targets :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_targets_q |-> remaining && !seq_active_q);
+
+  // parked entries
+  a_park_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_push |-> !park_full && !park_almost_full);
+  a_targets_left_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(park_count) + int'(replay_count) + int'(seq_active_q) + int'(s1_valid_q && s1_targets_q) <=
+      $countones(
+      pool_owned_q
+  ));
+  a_resume_after_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && s1_resume_q |-> s1_targets_q && s1_next_q > first_update &&
+      TargetCountWidth'(s1_next_q) < info_count_i);
+  a_resume_at_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && s1_resume_q |=> seq_active_q && seq_read);
   a_done_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       filldone_push |-> !pass_full && !pass_almost_full);
@@ -670,13 +764,19 @@ module bxw_mshr_targets
   a_no_inject_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> !last_sent_q[s2_index_q]);
 
-  // targets only while the read slots last, and fill-done passes never wait for them
-  a_target_hold :
+  // reads only while the read slots last, and neither passes nor queued targets wait for them
+  a_read_gate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inject_taken && inject_op_o.op_type == OpTarget |-> target_hold_ok_i);
+      seq_emit && seq_read |-> target_hold_ok_i && reads_queued_q <= TargetQueueCountWidth'(ReadsAhead));
+  a_reads_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(reads_queued_q) <= ReadsAhead + 1 &&
+      int'(reads_queued_q) <= TargetQueueDepth - int'(target_credit_q));
   a_filldone_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !pass_empty && (!cmd_busy_i || pass_due) |-> inject_valid_o);
+  a_target_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !target_empty |-> inject_valid_o);
   a_queue_kinds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (pass_empty || pass_head.op_type == OpFillDone) &&
@@ -685,9 +785,7 @@ module bxw_mshr_targets
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inject_valid_o && !inject_ready_i |=> inject_valid_o && $stable(
       inject_op_o
-  ) || $past(
-      choose_target
-  ) && !target_hold_ok_i);
+  ));
 `endif
 
 endmodule

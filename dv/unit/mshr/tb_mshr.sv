@@ -22,7 +22,10 @@ module tb_mshr;
   localparam int unsigned ReadBound = 16;
   localparam int unsigned WaitCycles = 30;
   localparam int unsigned EventBound = 400;
-  localparam int unsigned DirectedChecks = 32;
+  localparam int unsigned DirectedChecks = 33;
+  // a read after the store or atomic of its entry is injected only with at most this many such
+  // reads injected since the last cycle in which target_hold_ok was high
+  localparam int unsigned ReadsAhead = 1;
   // cycles a fill-done pass waits behind a data backlog before it goes regardless
   localparam int unsigned PassPatience = 16;
   // the last beat to the fill-done pass with no backlog is a handful of cycles
@@ -194,6 +197,8 @@ module tb_mshr;
   bit                               has_data        [          Mshrs] [      $];
   logic         [   SectorBits-1:0] store_data      [          Mshrs] [      $];
   int                               next_target     [          Mshrs];
+  int                               first_store     [          Mshrs];
+  int                               replay_rank     [          Mshrs];
   int                               alloc_cycle     [          Mshrs];
   int                               fills_of        [          Mshrs];
 
@@ -280,6 +285,12 @@ module tb_mshr;
   int     tracker_misses;
   int     held_target_cycles;
   int     passes_while_held;
+  int     replay_count;
+  bit     hold_seen;
+  int     gated_since_hold;
+  int     gated_reads;
+  int     stores_while_held;
+  int     reads_overtaken;
   int     directed_checks;
   int     drains_run;
   int     beats_before_drain;
@@ -299,6 +310,7 @@ module tb_mshr;
     bit                       wait_own;
     int                       own_job;
     int                       done_job;
+    int                       sm;
   } alloc_request_t;
 
   bit                                 directed_on;
@@ -307,6 +319,7 @@ module tb_mshr;
   bit                                 forced_append;
   int                                 forced_append_index;
   req_kind_e                          forced_append_kind;
+  int                                 forced_append_sm;
   int                                 forced_done;
   bit                                 forced_cam;
   logic           [LineAddrWidth-1:0] forced_cam_line;
@@ -436,6 +449,7 @@ module tb_mshr;
     end
     if (op.read_sms != sms) fail($sformatf("fill-done read_sms of entry %0d", index));
     next_target[index] = remaining ? first_update : targets[index].size();
+    first_store[index] = first_update;
     phase[index] = remaining ? EntryReplaying : EntryEnding;
     filldone_due.push_back('{time_due: cycle + $urandom_range(3, 8), index: index});
     filldones_checked++;
@@ -578,6 +592,7 @@ module tb_mshr;
       void'(filldone_due.pop_front());
       filldone_valid = 1'b1;
       filldone_index = MshrIdWidth'(index);
+      if (phase[index] == EntryReplaying) replay_rank[index] = replay_count++;
       if (phase[index] == EntryEnding) begin
         free_valid = 1'b1;
         free_index = MshrIdWidth'(index);
@@ -599,7 +614,8 @@ module tb_mshr;
         if (forced_alloc.done_job >= 0) done_now = forced_alloc.done_job;
       end
     end else if (!acted && forced_append) begin
-      if (directed_append_step(forced_append_index, forced_append_kind)) forced_append = 1'b0;
+      if (directed_append_step(forced_append_index, forced_append_kind, forced_append_sm))
+        forced_append = 1'b0;
     end else if (!acted && traffic_on && $urandom_range(2) == 0) begin
       try_alloc();
     end else if (!acted && traffic_on) begin
@@ -639,7 +655,7 @@ module tb_mshr;
         r_valid = 1'b1;
         r_id    = AxiIdWidth'(index);
         r_data  = beat_pattern(line[index], beats_sent[index]);
-        r_resp  = ($urandom_range(39) == 0) ? 2'b10 : 2'b00;
+        r_resp  = (!directed_on && $urandom_range(39) == 0) ? 2'b10 : 2'b00;
         r_last  = beats_sent[index] == Beats - 1;
       end
     end
@@ -775,7 +791,8 @@ module tb_mshr;
       return -1;
     target      = random_target(1'b0, 1'b1, with_data);
     target.kind = request.kind;
-    with_data   = request.kind != ReqRead;
+    if (request.sm >= 0) target.sm = SmIdWidth'(request.sm);
+    with_data = request.kind != ReqRead;
     return start_alloc(request, target, with_data);
   endfunction
 
@@ -821,7 +838,7 @@ module tb_mshr;
   endfunction
 
   // only while the read of the entry has delivered no beat, so the entry is surely open
-  function automatic bit directed_append_step(int index, req_kind_e kind);
+  function automatic bit directed_append_step(int index, req_kind_e kind, int sm);
     target_t target;
     bit with_data;
     if (!(phase[index] inside {EntryWaiting, EntryReading}) || beats_sent[index] != 0 ||
@@ -832,7 +849,8 @@ module tb_mshr;
     if (kind != ReqRead && !pool_ok) return 1'b0;
     target      = random_target(1'b0, 1'b1, with_data);
     target.kind = kind;
-    with_data   = kind != ReqRead;
+    if (sm >= 0) target.sm = SmIdWidth'(sm);
+    with_data = kind != ReqRead;
     add_target(index, target, with_data);
     return 1'b1;
   endfunction
@@ -963,10 +981,44 @@ module tb_mshr;
       end
     end
 
+    // a read behind its entry's store or atomic may need a read slot, and goes only within the
+    // margin of the last cycle with target_hold_ok high, while stores and other entries go on
+    begin
+      bit gated;
+      gated = 1'b0;
+      if (inject_valid && inject_ready && inject_op.op_type == OpTarget) begin
+        int j;
+        index = int'(inject_op.mshr);
+        j = next_target[index];
+        if (phase[index] == EntryReplaying && j < targets[index].size()) begin
+          gated = j > first_store[index] && targets[index][j].kind == ReqRead;
+          if (!gated && !target_hold_ok && targets[index][j].kind != ReqRead) stores_while_held++;
+        end
+        if (gated && (!hold_seen || gated_since_hold > ReadsAhead)) begin
+          fail($sformatf(
+               "read target of entry %0d injected %0d reads after the read slots were last offered",
+               index,
+               gated_since_hold
+               ));
+        end
+        if (gated) gated_reads++;
+        for (int i = 0; i < Mshrs; i++) begin
+          int k;
+          k = next_target[i];
+          if (i != index && phase[i] == EntryReplaying && replay_rank[i] < replay_rank[index] &&
+              k > first_store[i] && k < targets[i].size() && targets[i][k].kind == ReqRead) begin
+            reads_overtaken++;
+            break;
+          end
+        end
+      end
+      if (target_hold_ok) gated_since_hold = int'(gated);
+      else gated_since_hold += int'(gated);
+      hold_seen |= target_hold_ok;
+    end
+
     if (inject_valid && inject_ready) begin
       index = int'(inject_op.mshr);
-      if (inject_op.op_type == OpTarget && !target_hold_ok)
-        fail($sformatf("target of entry %0d injected without read slots", index));
       if (inject_op.op_type == OpFillDone && !target_hold_ok) passes_while_held++;
       if (inject_op.op_type == OpFillDone && cmd_busy) passes_while_busy++;
       if (inject_op.op_type == OpFillDone && !cmd_busy) passes_not_busy++;
@@ -1069,6 +1121,7 @@ module tb_mshr;
     done_now            = -1;
     forced_alloc.valid  = 1'b0;
     forced_append       = 1'b0;
+    forced_append_sm    = -1;
     forced_done         = -1;
     forced_cam          = 1'b0;
     forced_hold         = 1'b1;
@@ -1092,6 +1145,9 @@ module tb_mshr;
     readout_pending.delete();
     error_lines.delete();
     w_beat = 0;
+    hold_seen = 1'b0;
+    replay_count = 0;
+    gated_since_hold = 0;
     r_valid = 1'b0;
     wb_write_valid = 1'b0;
     r_taken = 1'b0;
@@ -1193,6 +1249,7 @@ module tb_mshr;
     request.wait_own    = 1'b0;
     request.own_job     = -1;
     request.done_job    = -1;
+    request.sm          = -1;
     return request;
   endfunction
 
@@ -1204,10 +1261,11 @@ module tb_mshr;
     index = forced_alloc_index;
   endtask
 
-  task automatic directed_append(int index, req_kind_e kind);
+  task automatic directed_append(int index, req_kind_e kind, int sm);
     forced_append       = 1'b1;
     forced_append_index = index;
     forced_append_kind  = kind;
+    forced_append_sm    = sm;
     for (int c = 0; c < EventBound && forced_append; c++) step();
     if (forced_append) $fatal(1, "cycle %0d: directed append never taken", cycle);
   endtask
@@ -1352,57 +1410,97 @@ module tb_mshr;
     directed_on = 1'b0;
   endtask
 
+  // until the entry has injected the given number of targets, counting those of its fill-done pass
+  task automatic wait_targets(int index, int count);
+    for (int c = 0; c < EventBound; c++) begin
+      if (phase[index] == EntryReplaying && next_target[index] >= count) break;
+      step();
+    end
+  endtask
+
   task automatic directed_target_hold();
     alloc_request_t request;
-    int first;
+    int parked;
     int second;
+    int store_miss;
+    int reads;
     int c;
-    directed_on  = 1'b1;
-    forced_hold  = 1'b0;
+    directed_on      = 1'b1;
+    forced_hold      = 1'b0;
 
-    // a store miss with two more targets, its fill-done goes out while targets are held
-    request      = read_request(30);
-    request.kind = ReqWrite;
-    directed_alloc(request, first);
-    directed_append(first, ReqRead);
-    directed_append(first, ReqAtomic);
-    for (c = 0; c < EventBound && phase[first] != EntryReplaying; c++) step();
-    if (phase[first] != EntryReplaying) fail("fill-done pass held with the targets");
+    // a read from sm 1, a store from sm 0, then reads from sm 2 to 6, all appended before the read
+    request          = read_request(30);
+    request.sm       = 1;
+    request.wait_own = 1'b1;
+    request.own_job  = 1;
+    directed_alloc(request, parked);
+    directed_append(parked, ReqWrite, 0);
+    for (int sm = 2; sm <= 6; sm++) directed_append(parked, ReqRead, sm);
+    directed_done(1);
+
+    // the pass and the store go without read slots, the reads behind the store wait
+    wait_targets(parked, 2);
+    if (phase[parked] != EntryReplaying || next_target[parked] != 2)
+      fail("store target held for the read slots");
     else directed_checks++;
     repeat (WaitCycles) step();
-    if (next_target[first] != 0) fail("target injected while the read slots were short");
+    if (next_target[parked] != 2)
+      fail("read behind a store injected while the read slots were short");
     else directed_checks++;
 
-    // a later fill-done pass goes past the held targets
-    request = read_request(31);
+    // a store miss from sm 7 to another line completes past the waiting reads
+    request      = read_request(31);
+    request.kind = ReqWrite;
+    request.sm   = 7;
+    directed_alloc(request, store_miss);
+    for (c = 0; c < EventBound && phase[store_miss] != EntryFree; c++) step();
+    if (phase[store_miss] != EntryFree) fail("store miss waited behind reads held for read slots");
+    else directed_checks++;
+
+    // a second entry stops at the read behind its atomic
+    request          = read_request(32);
+    request.kind     = ReqAtomic;
+    request.wait_own = 1'b1;
+    request.own_job  = 2;
     directed_alloc(request, second);
-    for (c = 0; c < EventBound && phase[second] != EntryEnding && phase[second] != EntryFree; c++)
-      step();
-    if (phase[second] != EntryEnding && phase[second] != EntryFree)
-      fail("fill-done pass waited behind held targets");
-    else directed_checks++;
-    if (phase[first] != EntryReplaying || next_target[first] != 0)
-      fail("target injected while the read slots were short");
+    directed_append(second, ReqRead, -1);
+    directed_append(second, ReqWrite, -1);
+    directed_done(2);
+    wait_targets(second, 1);
+    repeat (WaitCycles) step();
+    if (next_target[second] != 1 || next_target[parked] != 2)
+      fail("read behind an atomic injected while the read slots were short");
     else directed_checks++;
 
-    // with t1 stalled, the offered target follows the flag
+    // with t1 stalled, reads leave the sequencer while slots are offered
     forced_inject_ready = 1'b0;
     forced_hold = 1'b1;
-    step();
-    step();
-    if (!(inject_valid && inject_op.op_type == OpTarget && int'(inject_op.mshr) == first))
-      fail("held target not offered once the read slots returned");
-    else directed_checks++;
-    forced_hold = 1'b0;
-    step();
-    if (inject_valid) fail("target still offered after the read slots ran short");
+    repeat (WaitCycles) step();
+    if (!(inject_valid && inject_op.op_type == OpTarget && inject_op.req.kind == ReqRead))
+      fail("read not offered once the read slots returned");
     else directed_checks++;
 
-    // and every target completes once slots are back
-    forced_hold = 1'b1;
+    // an offered read stays offered when the slots run short
+    forced_hold = 1'b0;
+    step();
+    if (!(inject_valid && inject_op.op_type == OpTarget && inject_op.req.kind == ReqRead))
+      fail("offered read withdrawn when the read slots ran short");
+    else directed_checks++;
+
+    // only the reads already past the gate follow
     forced_inject_ready = 1'b1;
-    for (c = 0; c < EventBound && phase[first] != EntryFree; c++) step();
-    if (phase[first] != EntryFree) fail("held targets did not resume");
+    reads = gated_reads;
+    repeat (WaitCycles) step();
+    reads = gated_reads - reads;
+    if (reads == 0 || reads > ReadsAhead + 1)
+      fail($sformatf("%0d reads injected after the read slots ran short", reads));
+    else directed_checks++;
+
+    // every target completes in order once the slots are back
+    forced_hold = 1'b1;
+    for (c = 0; c < EventBound && (phase[parked] != EntryFree || phase[second] != EntryFree); c++)
+      step();
+    if (phase[parked] != EntryFree || phase[second] != EntryFree) fail("held reads did not resume");
     else directed_checks++;
 
     settle("target hold entries");
@@ -1556,7 +1654,8 @@ module tb_mshr;
     if (unblocks == 0) fail("no unblock pulse");
     if (reads_behind_writes == 0 || appends_after_last_beat == 0) fail("corner cases not reached");
     if (waits_set == 0 || waits_cleared_at_alloc == 0 || reads_after_waits == 0 || tracker_hits == 0 ||
-        tracker_misses == 0 || held_target_cycles == 0 || passes_while_held == 0) begin
+        tracker_misses == 0 || held_target_cycles == 0 || passes_while_held == 0 ||
+        gated_reads == 0 || stores_while_held == 0 || reads_overtaken == 0) begin
       fail("job, tracker or read-slot cases not reached");
     end
     if (drains_run == 0 || beats_before_drain == 0 || passes_while_busy == 0 || passes_not_busy == 0)
@@ -1566,6 +1665,9 @@ module tb_mshr;
         waits_set, waits_cleared_at_alloc, reads_after_waits, tracker_hits, tracker_misses);
     $display("tb_mshr: cycles with targets held %0d fill-done passes while held %0d",
              held_target_cycles, passes_while_held);
+    $display(
+        "tb_mshr: reads behind a store %0d stores while held %0d entries passing held reads %0d",
+        gated_reads, stores_while_held, reads_overtaken);
     $display("tb_mshr: drains %0d beats before their drain %0d passes in a backlog %0d without %0d",
              drains_run, beats_before_drain, passes_while_busy, passes_not_busy);
 

@@ -29,6 +29,7 @@ module bxw_ingress
     output logic [LineAddrWidth-1:0] replay_entry_line_o [Cfg.ReplayDepth],
     output logic [     SeqWidth-1:0] replay_entry_seq_o  [Cfg.ReplayDepth],
     output logic                     replay_waiting_o,
+    output logic                     evict_waiting_o,
 
     input logic init_done_i,
     input logic unblock_i
@@ -148,19 +149,20 @@ module bxw_ingress
   bxw_ingress_replay #(
       .Cfg(Cfg)
   ) u_replay (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (replay_valid_i),
-      .push_op_i    (replay_op_i),
-      .unblock_i    (unblock_i),
-      .head_valid_o (replay_head_valid),
-      .head_op_o    (replay_head_op),
-      .pop_i        (take_replay),
-      .entry_valid_o(replay_entry_valid_o),
-      .entry_line_o (replay_entry_line_o),
-      .entry_seq_o  (replay_entry_seq_o),
-      .count_o      (replay_count),
-      .waiting_o    (replay_waiting_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (replay_valid_i),
+      .push_op_i      (replay_op_i),
+      .unblock_i      (unblock_i),
+      .head_valid_o   (replay_head_valid),
+      .head_op_o      (replay_head_op),
+      .pop_i          (take_replay),
+      .entry_valid_o  (replay_entry_valid_o),
+      .entry_line_o   (replay_entry_line_o),
+      .entry_seq_o    (replay_entry_seq_o),
+      .count_o        (replay_count),
+      .waiting_o      (replay_waiting_o),
+      .evict_waiting_o(evict_waiting_o)
   );
 
   // a new request enters only while the free replay entries cover every

@@ -22,24 +22,29 @@ module bxw_ingress_replay
     input  logic pop_i,
 
     // contents for the same-line checks
-    output logic                     entry_valid_o[Depth],
-    output logic [LineAddrWidth-1:0] entry_line_o [Depth],
-    output logic [     SeqWidth-1:0] entry_seq_o  [Depth],
+    output logic                     entry_valid_o  [Depth],
+    output logic [LineAddrWidth-1:0] entry_line_o   [Depth],
+    output logic [     SeqWidth-1:0] entry_seq_o    [Depth],
     output logic [   CountWidth-1:0] count_o,
-    output logic                     waiting_o
+    output logic                     waiting_o,
+    output logic                     evict_waiting_o
 );
 
   localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned WindowWidth = $clog2(UnblockWindow + 1);
 
-  op_t                     storage         [Depth];
+  op_t                     storage          [Depth];
   logic [       Depth-1:0] valid_q;
   logic [       Depth-1:0] released_q;
   logic [PointerWidth-1:0] head_q;
   logic [PointerWidth-1:0] tail_q;
   logic [  CountWidth-1:0] count_q;
   logic [  CountWidth-1:0] count_next;
+  logic [       Depth-1:0] valid_next;
+  logic [       Depth-1:0] mshr_class_next;
+  logic [       Depth-1:0] evict_class_next;
   logic                    waiting_q;
+  logic                    evict_waiting_q;
   logic [ WindowWidth-1:0] window_q;
   logic                    release_on_push;
 
@@ -106,20 +111,36 @@ module bxw_ingress_replay
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q   <= '0;
-      waiting_q <= 1'b0;
-    end else begin
-      count_q   <= count_next;
-      waiting_q <= (count_next != '0);
+  // entries by what they wait for, after this cycle's push and pop
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      replay_wait_e wait_reason;
+      logic         pushed;
+      pushed = push_i && tail_q == PointerWidth'(e);
+      wait_reason = pushed ? push_op_i.replay_wait : storage[e].replay_wait;
+      valid_next[e] = pushed || (valid_q[e] && !(pop_i && head_q == PointerWidth'(e)));
+      mshr_class_next[e] = valid_next[e] && wait_reason == WaitMshr;
+      evict_class_next[e] = valid_next[e] && wait_reason == WaitEvictJob;
     end
   end
 
-  assign head_valid_o = valid_q[head_q] && released_q[head_q];
-  assign head_op_o    = storage[head_q];
-  assign count_o      = count_q;
-  assign waiting_o    = waiting_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q         <= '0;
+      waiting_q       <= 1'b0;
+      evict_waiting_q <= 1'b0;
+    end else begin
+      count_q         <= count_next;
+      waiting_q       <= mshr_class_next != '0;
+      evict_waiting_q <= evict_class_next != '0;
+    end
+  end
+
+  assign head_valid_o    = valid_q[head_q] && released_q[head_q];
+  assign head_op_o       = storage[head_q];
+  assign count_o         = count_q;
+  assign waiting_o       = waiting_q;
+  assign evict_waiting_o = evict_waiting_q;
 
   for (genvar e = 0; e < Depth; e++) begin : gen_entry
     assign entry_valid_o[e] = valid_q[e];
@@ -128,6 +149,16 @@ module bxw_ingress_replay
   end
 
 `ifndef SYNTHESIS
+  logic [Depth-1:0] mshr_entries;
+  logic [Depth-1:0] evict_entries;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      mshr_entries[e]  = valid_q[e] && storage[e].replay_wait == WaitMshr;
+      evict_entries[e] = valid_q[e] && storage[e].replay_wait == WaitEvictJob;
+    end
+  end
+
   no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (32'(count_q) < Depth))
   else $error("bxw_ingress: replay queue overflow");
@@ -135,6 +166,11 @@ module bxw_ingress_replay
   pop_only_released_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o)
   else $error("bxw_ingress: replay entry left before it was released");
+
+  waiting_matches_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   waiting_o == (mshr_entries != '0) && evict_waiting_o == (evict_entries != '0))
+  else $error("bxw_ingress: replay waiting flags disagree with the queued entries");
 
   count_matches_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == 32'(count_q))

@@ -256,6 +256,14 @@ package bxw_pkg;
     OpJobDone  = 2'd3
   } op_type_e;
 
+  // what a replayed op waits for
+  typedef enum logic [1:0] {
+    WaitMshr     = 2'd0,
+    WaitReadHold = 2'd1,
+    WaitEvictJob = 2'd2,
+    WaitOrder    = 2'd3
+  } replay_wait_e;
+
   typedef struct packed {
     op_src_e                   src;
     op_type_e                  op_type;
@@ -270,6 +278,7 @@ package bxw_pkg;
     logic [Sectors-1:0]        fill_sectors;
     logic [MaxSm-1:0]          read_sms;
     logic [MaxPoolIdWidth-1:0] pool;
+    replay_wait_e              replay_wait;
   } op_t;
 
   // commands from the tag pipeline to the data banks

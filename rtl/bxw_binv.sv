@@ -5,7 +5,8 @@ module bxw_binv
     parameter type rsp_t = bxw_pkg::rsp_t,
     parameter type inv_t = bxw_pkg::inv_t,
     parameter type ack_t = bxw_pkg::ack_t,
-    localparam int unsigned BudgetWidth = 16
+    localparam int unsigned BudgetWidth = 16,
+    localparam int unsigned TagWidth = line_tag_width(Cfg)
 ) (
     input logic clk_i,
     // the assertions sample the reset synchronously in disable iff
@@ -17,7 +18,8 @@ module bxw_binv
     input  logic [LineAddrWidth-1:0] job_cam_line_i,
     output logic                     job_cam_hit_o,
     output logic [   JobIdWidth-1:0] job_cam_index_o,
-    input  logic [LineAddrWidth-1:0] victim_cam_line_i,
+    input  logic [MaxSetIdWidth-1:0] victim_cam_set_i,
+    input  logic [     TagWidth-1:0] victim_cam_tag_i,
     output logic                     victim_cam_hit_o,
     output logic [   JobIdWidth-1:0] victim_cam_index_o,
 
@@ -183,13 +185,16 @@ module bxw_binv
     end
   end
 
-  // lookup by line
+  // lookup by line, and by set and tag for the victim, whose tag arrives late
   always_comb begin
     logic [Jobs-1:0] job_match;
+    logic [Jobs-1:0] victim_set_match;
     logic [Jobs-1:0] victim_match;
     for (int unsigned job = 0; job < Jobs; job++) begin
-      job_match[job]    = live[job] && line_q[job] == job_cam_line_i;
-      victim_match[job] = live[job] && line_q[job] == victim_cam_line_i;
+      job_match[job] = live[job] && line_q[job] == job_cam_line_i;
+      victim_set_match[job] = live[job] && set_q[job] == victim_cam_set_i;
+      victim_match[job] = victim_set_match[job] &&
+          TagWidth'(line_tag(Cfg, line_q[job])) == victim_cam_tag_i;
     end
     job_cam_hit_o      = job_match != '0;
     job_cam_index_o    = JobIdWidth'(encode_job(job_match));
@@ -497,6 +502,13 @@ module bxw_binv
   a_create_new_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) create |-> !command_line_live)
   else $error("bxw_binv: create for a line that has a live job");
+
+  // the victim lookup takes set and tag for the line
+  a_create_set_of_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) create |-> job_cmd_i.set == set_hash(
+      Cfg, job_cmd_i.line
+  ))
+  else $error("bxw_binv: job created with a set that is not the hash of its line");
 
   a_create_has_sms :
   assert property (@(posedge clk_i) disable iff (!rst_ni) create |-> command_sms != '0)

@@ -10,7 +10,8 @@ module bxw_tagpipe
     localparam int unsigned TrackerIdWidth = $clog2(Cfg.Trackers),
     localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs),
     localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps),
-    localparam int unsigned CreditCountWidth = 6
+    localparam int unsigned CreditCountWidth = 6,
+    localparam int unsigned TagWidth = line_tag_width(Cfg)
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -39,6 +40,7 @@ module bxw_tagpipe
     input  logic [   LineAddrWidth-1:0] replay_entry_line_i [Cfg.ReplayDepth],
     input  logic [        SeqWidth-1:0] replay_entry_seq_i  [Cfg.ReplayDepth],
     input  logic                        replay_waiting_i,
+    input  logic                        evict_waiting_i,
     output logic                        init_done_o,
 
     // mshr and write tracker lookup
@@ -73,7 +75,8 @@ module bxw_tagpipe
     output logic        [LineAddrWidth-1:0] job_cam_line_o,
     input  logic                            job_cam_hit_i,
     input  logic        [JobIndexWidth-1:0] job_cam_index_i,
-    output logic        [LineAddrWidth-1:0] victim_cam_line_o,
+    output logic        [MaxSetIdWidth-1:0] victim_cam_set_o,
+    output logic        [     TagWidth-1:0] victim_cam_tag_o,
     input  logic                            victim_cam_hit_i,
     input  logic        [JobIndexWidth-1:0] victim_cam_index_i,
     output logic        [JobIndexWidth-1:0] job_status_index_o,
@@ -118,7 +121,6 @@ module bxw_tagpipe
 
   localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned WayWidth = way_width(Cfg);
-  localparam int unsigned TagWidth = line_tag_width(Cfg);
   localparam int unsigned RrpvWidth = 2;
 
   typedef struct packed {
@@ -170,6 +172,9 @@ module bxw_tagpipe
   set_word_t                                      t2_saved_word_q;
   logic                                           t2_move;
   logic      [       SetWidth-1:0]                t2_set;
+  logic      [       SetWidth-1:0]                t2_next_set;
+  logic                                           t2_from_t4_q;
+  logic                                           t2_from_written_q;
   set_word_t                                      t2_base_word;
   set_word_t                                      t2_word;
   logic      [       TagWidth-1:0]                t2_tag;
@@ -193,6 +198,8 @@ module bxw_tagpipe
   logic                                           t2_victim_found;
   logic      [       WayWidth-1:0]                t2_victim_way;
   logic      [      RrpvWidth-1:0]                t2_age;
+  logic      [       TagWidth-1:0]                t2_victim_tag;
+  logic      [       TagWidth-1:0]                t2_ahead_tag;
   logic      [  LineAddrWidth-1:0]                t2_victim_line;
   logic      [Cfg.ReplayDepth-1:0]                t2_replay_matches;
   logic                                           t2_same_set_ahead;
@@ -254,6 +261,7 @@ module bxw_tagpipe
   logic                                           victim_dirty;
   logic                                           victim_ready;
   logic                                           alloc_ready;
+  logic                                           evict_ready;
   logic                                           last_pass;
   logic                                           replay;
   logic                                           word_write;
@@ -273,8 +281,6 @@ module bxw_tagpipe
   logic      [  JobIndexWidth-1:0]                t4_job_index_q;
   logic                                           t4_replayed_q;
 
-  logic                                           written_valid_q;
-  logic      [       SetWidth-1:0]                written_set_q;
   set_word_t                                      written_word_q;
 
   // stall control
@@ -367,10 +373,28 @@ module bxw_tagpipe
   assign t2_set = t2_op_q.set[SetWidth-1:0];
   assign t2_base_word = t2_saved_q ? t2_saved_word_q : set_word_t'(ram_rdata);
 
+  // The set compares of the forwarding are made a cycle early against the set that T2 will
+  // hold, because their select drives every bit of the word ahead of the victim lookup.
+  assign t2_next_set = accept ? accept_op.set[SetWidth-1:0] : t2_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_from_t4_q      <= 1'b0;
+      t2_from_written_q <= 1'b0;
+    end else begin
+      if (advance) begin
+        t2_from_t4_q <= word_write && t3_set == t2_next_set;
+      end else begin
+        t2_from_t4_q <= t4_we_q && t4_set_q == t2_next_set;
+      end
+      t2_from_written_q <= t4_we_q && t4_set_q == t2_next_set;
+    end
+  end
+
   always_comb begin
-    if (t4_we_q && t4_set_q == t2_set) begin
+    if (t2_from_t4_q) begin
       t2_word = t4_word_q;
-    end else if (written_valid_q && written_set_q == t2_set) begin
+    end else if (t2_from_written_q) begin
       t2_word = written_word_q;
     end else begin
       t2_word = t2_base_word;
@@ -438,9 +462,9 @@ module bxw_tagpipe
       .age_o       (t2_age)
   );
 
-  assign t2_victim_line = line_from_tag(
-      Cfg, LineAddrWidth'(t2_word[t2_victim_way].tag), t2_op_q.set
-  );
+  // the victim line is only registered for T3, the lookups below use the tag
+  assign t2_victim_tag  = t2_word[t2_victim_way].tag;
+  assign t2_victim_line = line_from_tag(Cfg, LineAddrWidth'(t2_victim_tag), t2_op_q.set);
 
   // T2 order checks against the replay queue and the op ahead
   always_comb begin
@@ -456,7 +480,8 @@ module bxw_tagpipe
   assign t2_younger_than_ahead = seq_older(t3_op_q.seq, t2_op_q.seq);
 
   // the op ahead may make a job for the line of the prepared victim
-  assign t2_ahead_line_is_victim = t3_valid_q && t3_op_q.line == t2_victim_line;
+  assign t2_ahead_tag = TagWidth'(line_tag(Cfg, t3_op_q.line));
+  assign t2_ahead_line_is_victim = t2_same_set_ahead && t2_ahead_tag == t2_victim_tag;
 
   // a replayed op can leave the queue just ahead of an older op of its line
   // that was sent back after it, and that op is then in T0
@@ -467,7 +492,8 @@ module bxw_tagpipe
   // T2 lookups
   assign cam_line_o = t2_op_q.line;
   assign job_cam_line_o = t2_op_q.line;
-  assign victim_cam_line_o = t2_victim_line;
+  assign victim_cam_set_o = t2_op_q.set;
+  assign victim_cam_tag_o = t2_victim_tag;
 
   // stage T3 register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -555,10 +581,14 @@ module bxw_tagpipe
   assign alloc_ready = alloc_ok_i && (!t3_store || pool_ok_i) &&
                        !(t3_op_q.src == SrcNew && replay_waiting_i) &&
                        (t3_line_hit_q ? !hit_state.busy : victim_ready);
+  // a new request leaves a freed eviction job to the replays that wait for one
+  assign evict_ready = evict_job_ok_i && !(t3_op_q.src == SrcNew && evict_waiting_i);
 
   assign last_pass = t3_op_q.last && (t3_op_q.op_type == OpFillDone || t3_op_q.op_type == OpTarget);
 
   // outcome, new set word and commands
+  replay_wait_e replay_wait;
+
   bxw_tagpipe_decide #(
       .Cfg  (Cfg),
       .req_t(req_t),
@@ -594,13 +624,14 @@ module bxw_tagpipe
       .wb_index_i          (MaxWbIdWidth'(wb_index_i)),
       .job_ok_i            (job_ok_i),
       .job_index_i         (job_index_i),
-      .evict_job_ok_i      (evict_job_ok_i),
+      .evict_job_ok_i      (evict_ready),
       .held_index_i        (held_index_i),
       .read_hold_ok_i      (read_hold_ok_i),
       .share_mode_i        (share_mode_i),
       .check_drop_i        (check_drop_i),
       .epoch_i             (epoch_i),
       .replay_o            (replay),
+      .replay_wait_o       (replay_wait),
       .append_o            (append_valid_o),
       .allocate_o          (alloc_valid_o),
       .filldone_o          (filldone_valid_o),
@@ -653,16 +684,6 @@ module bxw_tagpipe
   end
 
   // word written last cycle, missed by a read on the same edge
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_valid_q <= 1'b0;
-      written_set_q   <= '0;
-    end else begin
-      written_valid_q <= t4_we_q;
-      written_set_q   <= t4_set_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (t4_we_q) begin
       written_word_q <= t4_word_q;
@@ -723,6 +744,7 @@ module bxw_tagpipe
   always_comb begin
     replay_op_o = t3_op_q;
     replay_op_o.src = SrcReplay;
+    replay_op_o.replay_wait = replay_wait;
   end
 
   assign retire_o = t3_fire && t3_ingress;
@@ -800,6 +822,15 @@ module bxw_tagpipe
     t3_valid_q && t4_retag_q |-> !t3_same_set_ahead_q)
   else $error("bxw_tagpipe: op in T3 shares its set with a retag in T4");
 
+  // early forwarding selects match the registered words they select
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t2_from_t4_q == (t4_we_q && t4_set_q == t2_set) &&
+      t2_from_written_q == ($past(
+      t4_we_q
+  ) && $past(
+      t4_set_q
+  ) == t2_set));
+
   // no duplicate tags in a set
   assert property (@(posedge clk_i) disable iff (!rst_ni) t4_we_q |-> tags_unique(t4_word_q));
 
@@ -815,10 +846,8 @@ module bxw_tagpipe
     issue_valid_i && !issue_ready_o |=> issue_valid_i && $stable(
       issue_op_i
   ));
-  // a waiting target is withdrawn when the held-response slots run low
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inject_valid_i && !inject_ready_o && inject_op_i.op_type != OpTarget |=> inject_valid_i &&
-        $stable(
+    inject_valid_i && !inject_ready_o |=> inject_valid_i && $stable(
       inject_op_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -64,24 +64,25 @@ module bxw_tagpipe_decide
     input logic       [EpochWidth-1:0] epoch_i,
 
     // outcome
-    output logic                             replay_o,
-    output logic                             append_o,
-    output logic                             allocate_o,
-    output logic                             filldone_o,
-    output logic                             write_o,
-    output way_t      [        Cfg.Ways-1:0] new_word_o,
-    output logic                             wait_victim_o,
-    output logic      [   JobIndexWidth-1:0] wait_victim_job_o,
-    output logic                             wait_own_o,
-    output logic      [   JobIndexWidth-1:0] wait_own_job_o,
-    output logic                             job_valid_o,
-    output job_cmd_t                         job_cmd_o,
-    output logic                             cmd_valid_o,
-    output data_cmd_t                        cmd_o,
-    output logic      [CreditCountWidth-1:0] credit_return_o,
-    output logic                             share_update_valid_o,
-    output logic                             mark_valid_o,
-    output events_t                          events_o
+    output logic                                replay_o,
+    output replay_wait_e                        replay_wait_o,
+    output logic                                append_o,
+    output logic                                allocate_o,
+    output logic                                filldone_o,
+    output logic                                write_o,
+    output way_t         [        Cfg.Ways-1:0] new_word_o,
+    output logic                                wait_victim_o,
+    output logic         [   JobIndexWidth-1:0] wait_victim_job_o,
+    output logic                                wait_own_o,
+    output logic         [   JobIndexWidth-1:0] wait_own_job_o,
+    output logic                                job_valid_o,
+    output job_cmd_t                            job_cmd_o,
+    output logic                                cmd_valid_o,
+    output data_cmd_t                           cmd_o,
+    output logic         [CreditCountWidth-1:0] credit_return_o,
+    output logic                                share_update_valid_o,
+    output logic                                mark_valid_o,
+    output events_t                             events_o
 );
 
   localparam logic [RrpvWidth-1:0] RrpvHit = 2'd0;
@@ -170,12 +171,13 @@ module bxw_tagpipe_decide
   assign victim_state = word_i[victim_way_i];
   assign sector_hit = line_hit_i && hit_state.sector_valid[sector];
 
-  // a request retakes the region mode while the line is untracked
-  assign mode_open = hit_state.sharers == '0 && !hit_state.inv_pending;
+  // Delivery, the mode rule and the fill drop follow the live-job lookup, which ends with the
+  // last acknowledge. Inv pending lasts until the job-done pass, so it only steers frame reuse.
+  assign mode_open = hit_state.sharers == '0 && !own_job_live_i;
   assign line_mode = request && mode_open ? share_mode_i : hit_state.mode;
 
   // reads
-  assign read_plain = !system && !own_job_live_i && !hit_state.inv_pending;
+  assign read_plain = !system && !own_job_live_i;
   assign read_tracked = read_plain && line_mode == ModeInclusive;
   assign read_hint = read_plain && line_mode == ModeExclusive && hit_state.sharers == '0;
   assign read_drop = read_hint && request && !hit_state.sector_dirty[sector];
@@ -194,7 +196,7 @@ module bxw_tagpipe_decide
                         |victim_state.sharers;
 
   // victim fills
-  assign resident_fill_ok = !hit_state.sector_valid[sector] && !hit_state.inv_pending;
+  assign resident_fill_ok = !hit_state.sector_valid[sector];
   assign frame_fill_ok = victim_found_i && !victim_state.busy &&
       (!victim_state.valid || (victim_state.sector_dirty == '0 && victim_state.sharers == '0 &&
                                !victim_state.inv_pending && !victim_job_live_i));
@@ -205,6 +207,7 @@ module bxw_tagpipe_decide
   // outcome
   always_comb begin
     outcome = OutcomeIdle;
+    replay_wait_o = WaitMshr;
     if (valid_i) begin
       unique case (op_i.op_type)
         OpFillDone: outcome = OutcomeFillDone;
@@ -217,14 +220,17 @@ module bxw_tagpipe_decide
             outcome = OutcomeRespond;
           end else if (older_replay_i) begin
             outcome = OutcomeReplay;
+            replay_wait_o = WaitOrder;
           end else if (mshr_live_i) begin
             outcome = append_ok_i ? OutcomeAppend : OutcomeReplay;
           end else if (sector_hit) begin
             outcome = read && own_job_live_i && !read_hold_ok_i ? OutcomeReplay : OutcomeAccess;
+            replay_wait_o = WaitReadHold;
           end else if (alloc_ready_i && (!evict_create || evict_job_ok_i)) begin
             outcome = OutcomeAllocate;
           end else begin
             outcome = OutcomeReplay;
+            replay_wait_o = alloc_ready_i ? WaitEvictJob : WaitMshr;
           end
         end
       endcase
@@ -243,7 +249,7 @@ module bxw_tagpipe_decide
       logic         served;
       descriptor = op_i.req.data[slot*FillTargetWidth+:FillTargetWidth];
       served = descriptor.valid && descriptor.kind == ReqRead && !descriptor.system && !op_i.error;
-      descriptor.tracked = served && hit_state.mode == ModeInclusive && !hit_state.inv_pending;
+      descriptor.tracked = served && hit_state.mode == ModeInclusive && !own_job_live_i;
       descriptor.hint = served && hit_state.mode == ModeExclusive;
       if (descriptor.tracked) begin
         tracked_sms = tracked_sms | (Cfg.NumSm'(1) << descriptor.sm);
@@ -591,6 +597,18 @@ module bxw_tagpipe_decide
       !job_cmd_o.create && job_cmd_o.sms == '0)
   else $error("bxw_tagpipe: read of a line with a live job not held");
 
+  read_without_job_is_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire_i && outcome == OutcomeAccess && read && !system && !own_job_live_i &&
+      new_word[hit_way_i].mode == ModeInclusive |-> cmd_o.rsp.tracked)
+  else $error("bxw_tagpipe: read of an inclusive line without a live job delivered untracked");
+
+  mode_kept_while_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_o && line_hit_i && new_word[hit_way_i].valid && new_word[hit_way_i].tag == tag &&
+      new_word[hit_way_i].mode != hit_state.mode |-> hit_state.sharers == '0 && !own_job_live_i)
+  else $error("bxw_tagpipe: line mode changed while the line has sharers or a live job");
+
   ingress_read_hold_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid_o && job_cmd_o.hold_read && request |-> read_hold_ok_i)
@@ -616,7 +634,7 @@ module bxw_tagpipe_decide
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fire_i && outcome == OutcomeKeep |->
       !check_drop_i && !mshr_live_i && !tracker_hit_i && !own_job_live_i &&
-      (line_hit_i ? !hit_state.sector_valid[sector] && !hit_state.inv_pending :
+      (line_hit_i ? !hit_state.sector_valid[sector] :
                     !victim_state.busy && (!victim_state.valid || (victim_state.sharers == '0 &&
                     victim_state.sector_dirty == '0 && !victim_state.inv_pending))))
   else $error("bxw_tagpipe: victim fill kept against a drop condition");

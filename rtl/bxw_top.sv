@@ -97,6 +97,7 @@ module bxw_top
   localparam int unsigned RspSources = 2;
   localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs);
   localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps);
+  localparam int unsigned LineTagWidth = line_tag_width(Cfg);
 
   logic                                 rst_n;
 
@@ -112,6 +113,7 @@ module bxw_top
   logic         [    LineAddrWidth-1:0] replay_entry_line     [Cfg.ReplayDepth];
   logic         [         SeqWidth-1:0] replay_entry_seq      [Cfg.ReplayDepth];
   logic                                 replay_waiting;
+  logic                                 evict_waiting;
   logic                                 init_done;
 
   // tag pipeline and mshr
@@ -154,7 +156,8 @@ module bxw_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [       JobIdWidth-1:0] job_cam_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    LineAddrWidth-1:0] victim_cam_line;
+  logic         [    MaxSetIdWidth-1:0] victim_cam_set;
+  logic         [     LineTagWidth-1:0] victim_cam_tag;
   logic                                 victim_cam_hit;
   // the back-invalidation unit offers indices at the package width
   /* verilator lint_off UNUSEDSIGNAL */
@@ -308,6 +311,7 @@ module bxw_top
       .replay_entry_line_o (replay_entry_line),
       .replay_entry_seq_o  (replay_entry_seq),
       .replay_waiting_o    (replay_waiting),
+      .evict_waiting_o     (evict_waiting),
       .init_done_i         (init_done),
       .unblock_i           (unblock)
   );
@@ -335,6 +339,7 @@ module bxw_top
       .replay_entry_line_i  (replay_entry_line),
       .replay_entry_seq_i   (replay_entry_seq),
       .replay_waiting_i     (replay_waiting),
+      .evict_waiting_i      (evict_waiting),
       .init_done_o          (tagpipe_init_done),
       .cam_line_o           (cam_line),
       .cam_hit_i            (cam_hit),
@@ -364,7 +369,8 @@ module bxw_top
       .job_cam_line_o       (job_cam_line),
       .job_cam_hit_i        (job_cam_hit),
       .job_cam_index_i      (job_cam_index[JobIndexWidth-1:0]),
-      .victim_cam_line_o    (victim_cam_line),
+      .victim_cam_set_o     (victim_cam_set),
+      .victim_cam_tag_o     (victim_cam_tag),
       .victim_cam_hit_i     (victim_cam_hit),
       .victim_cam_index_i   (victim_cam_index[JobIndexWidth-1:0]),
       .job_status_index_o   (job_status_index),
@@ -417,7 +423,8 @@ module bxw_top
       .job_cam_line_i       (job_cam_line),
       .job_cam_hit_o        (job_cam_hit),
       .job_cam_index_o      (job_cam_index),
-      .victim_cam_line_i    (victim_cam_line),
+      .victim_cam_set_i     (victim_cam_set),
+      .victim_cam_tag_i     (victim_cam_tag),
       .victim_cam_hit_o     (victim_cam_hit),
       .victim_cam_index_o   (victim_cam_index),
       .job_status_index_i   (JobIdWidth'(job_status_index)),

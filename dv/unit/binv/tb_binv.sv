@@ -7,6 +7,8 @@ module tb_binv;
   localparam int Slots = Cfg.HeldResps;
   localparam int LineCount = Cfg.Jobs + 16;
   localparam int TagCount = 1 << ReqTagWidth;
+  localparam int LineTagWidth = line_tag_width(Cfg);
+  localparam int SetWidth = set_width(Cfg);
 
   // rules of the unit that the model follows
   localparam int Quarantine = 4;
@@ -25,6 +27,8 @@ module tb_binv;
   logic                             job_cam_hit;
   logic        [    JobIdWidth-1:0] job_cam_index;
   logic        [ LineAddrWidth-1:0] victim_cam_line;
+  logic        [ MaxSetIdWidth-1:0] victim_cam_set;
+  logic        [  LineTagWidth-1:0] victim_cam_tag;
   logic                             victim_cam_hit;
   logic        [    JobIdWidth-1:0] victim_cam_index;
   logic        [    JobIdWidth-1:0] job_status_index;
@@ -73,7 +77,8 @@ module tb_binv;
       .job_cam_line_i       (job_cam_line),
       .job_cam_hit_o        (job_cam_hit),
       .job_cam_index_o      (job_cam_index),
-      .victim_cam_line_i    (victim_cam_line),
+      .victim_cam_set_i     (victim_cam_set),
+      .victim_cam_tag_i     (victim_cam_tag),
       .victim_cam_hit_o     (victim_cam_hit),
       .victim_cam_index_o   (victim_cam_index),
       .job_status_index_i   (job_status_index),
@@ -271,6 +276,8 @@ module tb_binv;
   int    cov_create_first_cycle;
   int    cov_table_full;
   int    cov_waiter_served;
+  int    cov_victim_hit;
+  int    cov_victim_near_miss;
 
   function automatic void fail(string message);
     errors++;
@@ -942,6 +949,17 @@ module tb_binv;
     job_cam_line = lines[$urandom_range(LineCount-1)];
     victim_cam_line = ($urandom_range(3) == 0) ? LineAddrWidth'({$urandom(), $urandom()}) :
         lines[$urandom_range(LineCount-1)];
+    victim_cam_set = set_hash(Cfg, victim_cam_line);
+    victim_cam_tag = LineTagWidth'(victim_cam_line >> SetWidth);
+    // near misses: the tag of a job line in another set, or its set with another tag
+    case ($urandom_range(
+        5
+    ))
+      0: victim_cam_set = MaxSetIdWidth'($urandom_range(Cfg.Sets - 1));
+      1: victim_cam_tag = victim_cam_tag ^ (LineTagWidth'(1) << $urandom_range(LineTagWidth - 1));
+      default: ;
+    endcase
+    victim_cam_line = line_from_tag(Cfg, LineAddrWidth'(victim_cam_tag), victim_cam_set);
     job_status_index = JobIdWidth'($urandom());
     victim_status_index = JobIdWidth'($urandom_range(Jobs - 1));
 
@@ -982,6 +1000,19 @@ module tb_binv;
     end
     if (victim_cam_hit != expected_hit || (expected_hit && int'(victim_cam_index) != expected_index))
       fail("victim lookup result");
+    if (expected_hit) begin
+      cov_victim_hit++;
+    end else begin
+      for (int j = 0; j < Jobs; j++) begin
+        if (job_is_live(
+                j
+            ) && (job_set[j] == victim_cam_set ||
+                  LineTagWidth'(job_line[j] >> SetWidth) == victim_cam_tag)) begin
+          cov_victim_near_miss++;
+          break;
+        end
+      end
+    end
 
     if (int'(job_status_index) < Jobs) begin
       if (job_status.live != job_is_live(
@@ -1079,6 +1110,8 @@ module tb_binv;
     jobdone_ready       = 1'b0;
     job_cam_line        = '0;
     victim_cam_line     = '0;
+    victim_cam_set      = '0;
+    victim_cam_tag      = '0;
     job_status_index    = '0;
     victim_status_index = '0;
     for (int s = 0; s < NumSm; s++) begin
@@ -1672,7 +1705,7 @@ module tb_binv;
         cov_read_hold_refused == 0 || cov_evict_refused == 0 || cov_low_budget == 0 ||
         cov_low_evictions == 0 || cov_rsp_stall == 0 ||
         cov_window_one == 0 || cov_reset_busy == 0 || cov_create_first_cycle < 2 || cov_table_full == 0 ||
-        cov_waiter_served == 0)
+        cov_waiter_served == 0 || cov_victim_hit == 0 || cov_victim_near_miss == 0)
       fail("a corner case was not reached");
 
     $display(
@@ -1693,8 +1726,10 @@ module tb_binv;
     $display(
         "tb_binv: low budget %0d response stalls %0d window of one %0d reset busy %0d table full %0d",
         cov_low_budget, cov_rsp_stall, cov_window_one, cov_reset_busy, cov_table_full);
-    $display("tb_binv: waiter served %0d low on evictions alone %0d errors %0d", cov_waiter_served,
-             cov_low_evictions, errors);
+    $display("tb_binv: waiter served %0d low on evictions alone %0d", cov_waiter_served,
+             cov_low_evictions);
+    $display("tb_binv: victim lookup hits %0d near misses %0d errors %0d", cov_victim_hit,
+             cov_victim_near_miss, errors);
     if (errors != 0) begin
       $display("tb_binv: FAIL");
       $fatal(1, "tb_binv failed with %0d errors", errors);

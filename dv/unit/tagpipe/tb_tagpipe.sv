@@ -45,6 +45,7 @@ module tb_tagpipe;
   logic [LineAddrWidth-1:0] replay_entry_line[Cfg.ReplayDepth];
   logic [SeqWidth-1:0] replay_entry_seq[Cfg.ReplayDepth];
   logic replay_waiting;
+  logic evict_waiting;
   logic init_done;
   logic [LineAddrWidth-1:0] cam_line;
   logic cam_hit;
@@ -71,7 +72,8 @@ module tb_tagpipe;
   logic [LineAddrWidth-1:0] job_cam_line;
   logic job_cam_hit;
   logic [JobIndexWidth-1:0] job_cam_index;
-  logic [LineAddrWidth-1:0] victim_cam_line;
+  logic [MaxSetIdWidth-1:0] victim_cam_set;
+  logic [TagWidth-1:0] victim_cam_tag;
   logic victim_cam_hit;
   logic [JobIndexWidth-1:0] victim_cam_index;
   logic [JobIndexWidth-1:0] job_status_index;
@@ -127,6 +129,7 @@ module tb_tagpipe;
       .replay_entry_line_i  (replay_entry_line),
       .replay_entry_seq_i   (replay_entry_seq),
       .replay_waiting_i     (replay_waiting),
+      .evict_waiting_i      (evict_waiting),
       .init_done_o          (init_done),
       .cam_line_o           (cam_line),
       .cam_hit_i            (cam_hit),
@@ -153,7 +156,8 @@ module tb_tagpipe;
       .job_cam_line_o       (job_cam_line),
       .job_cam_hit_i        (job_cam_hit),
       .job_cam_index_i      (job_cam_index),
-      .victim_cam_line_o    (victim_cam_line),
+      .victim_cam_set_o     (victim_cam_set),
+      .victim_cam_tag_o     (victim_cam_tag),
       .victim_cam_hit_i     (victim_cam_hit),
       .victim_cam_index_i   (victim_cam_index),
       .job_status_index_o   (job_status_index),
@@ -293,6 +297,9 @@ module tb_tagpipe;
   bit burst;
   bit read_hold_knob;
   bit evict_knob;
+  bit alloc_knob;
+  bit replays_parked;
+  int replay_reasons[4];
   int ops_left;
   int errors;
   int checks;
@@ -377,6 +384,7 @@ module tb_tagpipe;
     logic [WbIdWidth-1:0]      wb_index;
     logic                      tracker_ok;
     logic                      replay_waiting;
+    logic                      evict_waiting;
     logic                      job_ok;
     logic [JobIndexWidth-1:0]  job_index;
     logic                      evict_job_ok;
@@ -442,8 +450,10 @@ module tb_tagpipe;
     end
   end
 
-  // job lookups, live jobs only
+  // job lookups, live jobs only, the victim by the line that its set and tag name
   always_comb begin
+    logic [LineAddrWidth-1:0] victim_cam_line;
+    victim_cam_line = line_from_tag(Cfg, LineAddrWidth'(victim_cam_tag), victim_cam_set);
     job_cam_hit = 1'b0;
     job_cam_index = '0;
     victim_cam_hit = 1'b0;
@@ -586,6 +596,13 @@ module tb_tagpipe;
           )) begin
         return 1'b1;
       end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit replays_waiting_for(replay_wait_e reason);
+    foreach (replays[i]) begin
+      if (replays[i].op.replay_wait == reason) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -894,7 +911,8 @@ module tb_tagpipe;
     write = is_write(op.req.kind);
     system = op.req.scope == ScopeSystem;
     job = live_job(op.line);
-    open = model[set][way].sharers == '0 && !model[set][way].inv_pending;
+    // a line has invalidations outstanding exactly while a job of it is live
+    open = model[set][way].sharers == '0 && job < 0;
     mode = request && open ? mode_of(op.line) : model[set][way].mode;
     if (read) kind = DataRead;
     else if (atomic) kind = DataAtomic;
@@ -927,9 +945,8 @@ module tb_tagpipe;
       end else begin
         expect_true(!s.job_valid, {name, ": job command on a read"});
         held = 1'b0;
-        tracked = !system && !model[set][way].inv_pending && mode == ModeInclusive;
-        hint = !system && !model[set][way].inv_pending && mode == ModeExclusive &&
-            model[set][way].sharers == '0;
+        tracked = !system && mode == ModeInclusive;
+        hint = !system && mode == ModeExclusive && model[set][way].sharers == '0;
       end
       expect_true(
           s.cmd.rsp.tracked == tracked && s.cmd.rsp.hint == hint &&
@@ -1019,8 +1036,7 @@ module tb_tagpipe;
     must_drop = s.check_drop || find_mshr(op.line) >= 0 || live_job(op.line) >= 0 ||
         tracker_recent(op.line, cycle) || line_queued(op);
     if (way >= 0) begin
-      must_drop |= model[set][way].sector_valid[sector] || model[set][way].inv_pending ||
-          model[set][way].busy;
+      must_drop |= model[set][way].sector_valid[sector] || model[set][way].busy;
     end else begin
       must_drop |= !any_empty && !any_frame;
     end
@@ -1052,7 +1068,7 @@ module tb_tagpipe;
     fills_kept++;
     if (way >= 0) begin
       expect_true(s.cmd.frame == frame(set, way), {name, ": fill frame"});
-      if (model[set][way].sharers == '0 && !model[set][way].inv_pending) begin
+      if (model[set][way].sharers == '0) begin
         model[set][way].mode = mode_of(op.line);
       end
       model[set][way].sector_valid[sector] = 1'b1;
@@ -1102,7 +1118,8 @@ module tb_tagpipe;
     int job;
     bit bad;
     bit write;
-    bit replay_allowed;
+    bit order_allowed;
+    bit frame_allowed;
     string name;
     op = flight.op;
     set = op.set[SetWidth-1:0];
@@ -1138,7 +1155,8 @@ module tb_tagpipe;
     end
 
     // replays the model allows because a flag was sampled earlier in the pipe
-    replay_allowed = line_replayed_since(op, flight.accepted);
+    order_allowed = line_replayed_since(op, flight.accepted);
+    frame_allowed = 1'b0;
     if (way < 0 && index < 0) begin
       bit busy_any_time;
       busy_any_time = 1'b1;
@@ -1147,26 +1165,36 @@ module tb_tagpipe;
           busy_any_time = 1'b0;
         // the victim prepared in T2 may have been taken by an allocation just ahead
         if (model[set][w].busy && model[set][w].busy_marked >= flight.accepted)
-          replay_allowed = 1'b1;
+          frame_allowed = 1'b1;
       end
-      replay_allowed |= busy_any_time;
+      frame_allowed |= busy_any_time;
     end
 
     if (s.replay_valid) begin
       bit needed;
-      needed = line_queued(op) || replay_allowed;
+      bit order_cause;
+      bit mshr_cause;
+      bit hold_cause;
+      bit evict_cause;
+      replay_wait_e reason;
+      reason = s.replay_op.replay_wait;
+      order_cause = line_queued(op) || order_allowed;
+      mshr_cause = frame_allowed;
+      hold_cause = 1'b0;
+      evict_cause = 1'b0;
       if (index >= 0) begin
-        needed |= m_closed[index] || m_count[index] >= Cfg.Targets || (write && !s.pool_ok) ||
-            op.req.scope == ScopeSystem;
+        mshr_cause |= m_closed[index] || m_count[index] >= Cfg.Targets ||
+            (write && !s.pool_ok) || op.req.scope == ScopeSystem;
       end else if (way >= 0 && model[set][way].sector_valid[sector]) begin
-        needed |= op.req.kind == ReqRead && job >= 0 && !s.read_hold_ok;
+        hold_cause = op.req.kind == ReqRead && job >= 0 && !s.read_hold_ok;
       end else begin
-        needed |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok || (write && !s.pool_ok);
+        mshr_cause |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok ||
+            (write && !s.pool_ok);
         if (way >= 0) begin
-          needed |= model[set][way].busy;
+          mshr_cause |= model[set][way].busy;
         end else begin
           victim = srrip_victim(set, age);
-          needed |= victim < 0;
+          mshr_cause |= victim < 0;
           // outside strict mode any valid way that is not busy may be the victim
           for (int w = 0; w < Cfg.Ways && victim >= 0; w++) begin
             bit candidate;
@@ -1179,14 +1207,24 @@ module tb_tagpipe;
             evicts = model[set][w].valid && model[set][w].sharers != '0 &&
                 live_job(model[set][w].line) < 0;
             if (candidate) begin
-              needed |= !(s.wb_ok && s.tracker_ok) && model[set][w].valid &&
+              mshr_cause |= !(s.wb_ok && s.tracker_ok) && model[set][w].valid &&
                   |model[set][w].sector_dirty;
-              needed |= evicts && !s.evict_job_ok;
+              // a new request leaves eviction jobs to the replays that wait for one
+              evict_cause |= evicts && (!s.evict_job_ok || (op.src == SrcNew && s.evict_waiting));
             end
           end
         end
       end
-      expect_true(needed, {name, ": replay without a cause"});
+      unique case (reason)
+        WaitOrder:    needed = order_cause;
+        WaitReadHold: needed = hold_cause;
+        WaitEvictJob: needed = evict_cause;
+        default:      needed = mshr_cause;
+      endcase
+      expect_true(needed, $sformatf("%s: replay for %s without that cause", name, reason.name()));
+      expect_true(!line_queued(op) || reason == WaitOrder, {
+                  name, ": replay behind an older one of its line not marked as order"});
+      replay_reasons[reason]++;
       expect_true(
           s.replay_op.seq == op.seq && s.replay_op.line == op.line && s.replay_op.src == SrcReplay,
           {name, ": replay op"});
@@ -1216,7 +1254,7 @@ module tb_tagpipe;
           s.events.miss && !s.events.hit && s.credit == 0 && !s.cmd_valid &&
                       !s.job_valid && !s.mark_valid,
           {name, ": append events"});
-      if (way >= 0 && model[set][way].sharers == '0 && !model[set][way].inv_pending) begin
+      if (way >= 0 && model[set][way].sharers == '0 && job < 0) begin
         model[set][way].mode = mode_of(op.line);
       end
       m_targets[index].push_back(op);
@@ -1235,6 +1273,8 @@ module tb_tagpipe;
 
     expect_true(s.alloc_valid && alloc_index_matches(), {name, ": expected allocation"});
     if (!s.alloc_valid) return;
+    expect_true(op.src != SrcNew || !s.replay_waiting, {
+                name, ": new request allocated while a replay waits for an mshr"});
     expect_true(
         s.alloc.line == op.line && s.alloc.store_data == write &&
                 (!write || s.alloc.data == op.req.data) && s.alloc.target.tag == op.req.tag &&
@@ -1253,7 +1293,7 @@ module tb_tagpipe;
                       !s.alloc.victim_dirty && !s.alloc.wait_victim,
                   {name, ": sector miss fields"});
       expect_true(!s.cmd_valid && !s.job_valid, {name, ": no command on a sector miss"});
-      if (model[set][way].sharers == '0 && !model[set][way].inv_pending) begin
+      if (model[set][way].sharers == '0 && job < 0) begin
         model[set][way].mode = mode_of(op.line);
       end
       model[set][way].busy = 1'b1;
@@ -1307,6 +1347,8 @@ module tb_tagpipe;
         evict_merges_seen++;
       end else if (model[set][chosen].valid && model[set][chosen].sharers != '0) begin
         expect_true(s.evict_job_ok, {name, ": eviction job without an offer"});
+        expect_true(op.src != SrcNew || !s.evict_waiting, {
+                    name, ": new request took an eviction job while a replay waits for one"});
         expect_job(name, 1'b1, int'(s.job_index), model[set][chosen].line, 1'b0,
                    model[set][chosen].sharers, 1'b0, 1'b0);
         expect_true(s.alloc.wait_victim && s.alloc.wait_victim_job == JobIdWidth'(s.job_index), {
@@ -1383,7 +1425,7 @@ module tb_tagpipe;
         descriptor = op.req.data[slot*FillTargetWidth+:FillTargetWidth];
         served = descriptor.valid && descriptor.kind == ReqRead && !descriptor.system && !op.error;
         descriptor.tracked = served && model[set][way].mode == ModeInclusive &&
-            !model[set][way].inv_pending;
+            live_job(op.line) < 0;
         descriptor.hint = served && model[set][way].mode == ModeExclusive;
         if (descriptor.tracked) begin
           tracked_sms |= sm_bit(descriptor.sm);
@@ -1568,7 +1610,7 @@ module tb_tagpipe;
       end
     end
     alloc_index <= MshrIdWidth'(first_free);
-    alloc_ok <= free_count >= 2 && (calm || $urandom_range(9) != 0);
+    alloc_ok <= free_count >= 2 && (directed ? alloc_knob : calm || $urandom_range(9) != 0);
     pool_ok <= calm || $urandom_range(9) != 0;
     pool_index <= PoolIdWidth'($urandom);
     wb_ok <= calm || $urandom_range(7) != 0;
@@ -1577,7 +1619,9 @@ module tb_tagpipe;
     tracker_index <= TrackerIdWidth'($urandom);
     cmd_almost_full <= $urandom_range(7) == 0;
     low_budget <= !calm && $urandom_range(1);
-    replay_waiting <= replays.size() > 0;
+    // only replays that wait for an mshr-side resource hold back new allocations
+    replay_waiting <= replays_waiting_for(WaitMshr);
+    evict_waiting <= replays_waiting_for(WaitEvictJob);
     for (int i = 0; i < Cfg.ReplayDepth; i++) begin
       replay_entry_valid[i] <= i < replays.size();
       replay_entry_line[i]  <= i < replays.size() ? replays[i].op.line : '0;
@@ -1634,11 +1678,11 @@ module tb_tagpipe;
     if (!(issue_valid && !s.issue_fire)) begin
       issue_valid <= 1'b0;
       if (!quiet && !(calm && (inject_queue.size() > 0 || jobdone_queue.size() > 0))) begin
-        if (replays.size() > 0 && replays[0].ready <= cycle) begin
+        if (!replays_parked && replays.size() > 0 && replays[0].ready <= cycle) begin
           issue_valid <= 1'b1;
           issue_op <= replays[0].op;
         end else if (directed) begin
-          if (directed_queue.size() > 0 && replays.size() == 0) begin
+          if (directed_queue.size() > 0 && (replays.size() == 0 || replays_parked)) begin
             op_t op;
             op = directed_queue[0];
             op.seq = next_seq;
@@ -1707,6 +1751,7 @@ module tb_tagpipe;
     s.wb_index = wb_index;
     s.tracker_ok = tracker_ok;
     s.replay_waiting = replay_waiting;
+    s.evict_waiting = evict_waiting;
     s.job_ok = job_ok;
     s.job_index = job_index;
     s.evict_job_ok = evict_job_ok;
@@ -2028,22 +2073,31 @@ module tb_tagpipe;
     job = int'(r.job_cmd.index);
     push_jobdone(c, d0);
     settle();
+
+    // the line ends its invalidations with the last acknowledge, before its job-done pass
+    dir_mode[0][2] = ModeExclusive;
+    run_op(directed_op(ReqRead, 3, c, 0, d0), r);
+    expect_read(r, "read while the job is live", d0, 2, 1'b0, 1'b0);
+    expect_true(r.job_valid && r.cmd.hold, "directed: read of c with a live job not held");
     job_finish(job, 1'b0);
     settle();
+    run_op(directed_op(ReqRead, 3, c, 0, d0), r);
+    expect_read(r, "region mode taken after the last acknowledge", d0, 2, 1'b0, 1'b1);
+    expect_true(!r.job_valid && !r.cmd.hold, "directed: read after the last acknowledge was held");
+    dir_mode[0][2] = ModeInclusive;
     run_op(directed_op(ReqRead, 3, c, 1, d0), r);
-    expect_read(r, "read with inv pending", d0, 2, 1'b0, 1'b0);
-    expect_true(!r.job_valid && !r.cmd.hold, "directed: read after the job ended was held");
-    run_op(directed_op(ReqRead, 3, c, 3, d0), r);
+    expect_read(r, "read after the last acknowledge", d0, 2, 1'b1, 1'b0);
+    run_op(directed_op(ReqRead, 5, c, 3, d0), r);
     expect_true(
         r.alloc_valid && !r.alloc.new_frame && r.alloc.fill_sectors == 4'b1000 && !r.alloc.wait_own,
-        "directed: sector miss with inv pending");
+        "directed: sector miss after the last acknowledge");
     settle();
     descriptor = last_filldone.cmd.data[FillTargetWidth-1:0];
-    expect_true(descriptor.valid && descriptor.sm == 3 && !descriptor.tracked && !descriptor.hint,
-                "directed: fill-done with inv pending delivered tracked");
+    expect_true(descriptor.valid && descriptor.sm == 5 && descriptor.tracked && !descriptor.hint,
+                "directed: fill-done after the last acknowledge delivered untracked");
     push_jobdone(c, d0);
     settle();
-    run_op(directed_op(ReqRead, 3, c, 1, d0), r);
+    run_op(directed_op(ReqRead, 6, c, 1, d0), r);
     expect_read(r, "read after job-done", d0, 2, 1'b1, 1'b0);
 
     // an exclusive read drops a clean sector and keeps a dirty one
@@ -2093,11 +2147,9 @@ module tb_tagpipe;
     job_finish(job, 1'b0);
     settle();
     run_op(directed_op(ReqVictimFill, 1, f, 2, d0), r);
-    expect_dropped(r, "inv pending");
+    expect_kept(r, "after the last acknowledge, before job-done", d0, 4, 2);
     push_jobdone(f, d0);
     settle();
-    run_op(directed_op(ReqVictimFill, 1, f, 2, d0), r);
-    expect_kept(r, "after job-done", d0, 4, 2);
     fills_paused = 1'b1;
     run_op(directed_op(ReqRead, 1, f, 3, d0), r);
     expect_true(r.alloc_valid && r.alloc.fill_sectors == 4'b1000, "directed: sector miss of f");
@@ -2250,8 +2302,106 @@ module tb_tagpipe;
     job_finish(int'(r.job_cmd.index), 1'b1);
     settle();
 
+    directed_replay_classes();
+
     jobs_auto = 1'b1;
     directed  = 1'b0;
+  endtask
+
+  // only replays that wait for an mshr-side resource hold back new allocations
+  task automatic directed_replay_classes();
+    sample_t r;
+    op_t first;
+    op_t second;
+    logic [SetWidth-1:0] d1;
+    logic [SetWidth-1:0] d2;
+    logic [LineAddrWidth-1:0] x;
+    int job;
+    d1 = dir_sets[1];
+    d2 = dir_sets[2];
+    x  = dir_lines[1][0];
+
+    // a read waiting for a read slot
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0, w == 0 ? sms(2) : '0,
+               w == 1 ? 2'd3 : 2'd0);
+    end
+    write_tag_ram(d1);
+    settle();
+    run_op(directed_op(ReqWrite, 5, x, 0, d1), r);
+    expect_held_store(r, "store that leaves a job on x", 1'b1, x, sms(2));
+    job = int'(r.job_cmd.index);
+    read_hold_knob = 1'b0;
+    replays_parked = 1'b1;
+    first = directed_op(ReqRead, 6, x, 1, d1);
+    run_op(first, r);
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitReadHold,
+                "directed: read without a read slot not replayed for a read slot");
+    run_op(directed_op(ReqRead, 7, dir_lines[1][Cfg.Ways], 0, d1), r);
+    expect_true(r.alloc_valid && !r.replay_valid && !r.replay_waiting && !r.job_valid,
+                "directed: a read waiting for a read slot held back a new miss");
+    read_hold_knob = 1'b1;
+    replays_parked = 1'b0;
+    wait_leave(first.req.tag, r);
+    expect_read(r, "read that waited for a read slot", d1, 0, 1'b0, 1'b0);
+    job_finish(job, 1'b1);
+    settle();
+
+    // misses waiting for an eviction job
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0, w == 0 ? sms(3) : '0,
+               w == 0 ? 2'd3 : 2'd0);
+      load_way(d2, w, dir_lines[2][w], ModeInclusive, 4'hf, 4'h0, '0, 2'd0);
+    end
+    write_tag_ram(d1);
+    write_tag_ram(d2);
+    settle();
+    evict_knob = 1'b0;
+    replays_parked = 1'b1;
+    first = directed_op(ReqRead, 4, dir_lines[1][Cfg.Ways], 0, d1);
+    run_op(first, r);
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitEvictJob,
+                "directed: miss without an eviction job not replayed for one");
+    evict_knob = 1'b1;
+    second = directed_op(ReqRead, 5, dir_lines[1][Cfg.Ways+1], 0, d1);
+    run_op(second, r);
+    expect_true(
+        r.evict_job_ok && r.evict_waiting && r.replay_valid &&
+                    r.replay_op.replay_wait == WaitEvictJob && !r.job_valid,
+        "directed: a new miss took an eviction job from a waiting replay");
+    run_op(directed_op(ReqRead, 6, dir_lines[2][Cfg.Ways], 0, d2), r);
+    expect_true(r.alloc_valid && !r.replay_valid && !r.job_valid && r.evict_waiting,
+                "directed: a replay waiting for an eviction job held back a miss that needs none");
+    replays_parked = 1'b0;
+    wait_leave(first.req.tag, r);
+    expect_true(r.alloc_valid && r.job_valid && r.job_cmd.create && !r.job_cmd.store,
+                "directed: replayed miss did not take the eviction job");
+    job_finish(int'(r.job_cmd.index), 1'b0);
+    wait_leave(second.req.tag, r);
+    expect_true(r.alloc_valid, "directed: second replayed miss did not allocate");
+    settle();
+
+    // a miss waiting for an mshr
+    alloc_knob = 1'b0;
+    replays_parked = 1'b1;
+    first = directed_op(ReqRead, 4, dir_lines[2][Cfg.Ways+1], 0, d2);
+    run_op(first, r);
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitMshr,
+                "directed: miss without an mshr not replayed for one");
+    alloc_knob = 1'b1;
+    run_op(directed_op(ReqRead, 5, dir_lines[2][Cfg.Ways+2], 0, d2), r);
+    expect_true(
+        r.alloc_ok && r.replay_waiting && r.replay_valid &&
+                    r.replay_op.replay_wait == WaitMshr && !r.alloc_valid,
+        "directed: a new miss passed a replay waiting for an mshr");
+    run_op(directed_op(ReqRead, 6, dir_lines[2][1], 0, d2), r);
+    expect_read(r, "hit while a replay waits for an mshr", d2, 1, 1'b1, 1'b0);
+    replays_parked = 1'b0;
+    settle();
+    expect_true(
+        replay_reasons[WaitReadHold] > 0 && replay_reasons[WaitEvictJob] > 0 &&
+                    replay_reasons[WaitMshr] > 0,
+        "directed: a replay class was not seen");
   endtask
 
   initial begin
@@ -2277,6 +2427,8 @@ module tb_tagpipe;
     fills_paused = 1'b0;
     read_hold_knob = 1'b1;
     evict_knob = 1'b1;
+    alloc_knob = 1'b1;
+    replays_parked = 1'b0;
     epoch_now = 48'd5;
     ops_left = 0;
     mirror_t2_valid = 1'b0;
@@ -2368,6 +2520,7 @@ module tb_tagpipe;
     cmd_almost_full = 1'b0;
     low_budget = 1'b0;
     replay_waiting = 1'b0;
+    evict_waiting = 1'b0;
     for (int i = 0; i < Cfg.ReplayDepth; i++) begin
       replay_entry_valid[i] = 1'b0;
       replay_entry_line[i]  = '0;
@@ -2418,6 +2571,10 @@ module tb_tagpipe;
              issued, hits_seen, allocs_seen, evictions_seen, appends_seen);
     $display("tagpipe: %0d replays, %0d failed fills, %0d atomics", replays_seen, fill_errors_seen,
              atomics_seen);
+    $display(
+        "tagpipe: replays waiting for an mshr %0d, a read slot %0d, an eviction job %0d, order %0d",
+        replay_reasons[WaitMshr], replay_reasons[WaitReadHold], replay_reasons[WaitEvictJob],
+        replay_reasons[WaitOrder]);
     $display("tagpipe: %0d tracked, %0d hinted, %0d sectors dropped, %0d/%0d held reads/writes",
              tracked_seen, hinted_seen, sectors_dropped, held_reads_seen, held_writes_seen);
     $display("tagpipe: %0d store jobs, %0d merges, %0d eviction jobs, %0d eviction merges",

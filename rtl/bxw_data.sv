@@ -119,40 +119,62 @@ module bxw_data
   end
 
   // fill-done descriptors
+  // The descriptor that dispatches next is picked one cycle ahead, when its command enters the
+  // head or the one before it leaves, so the bank selects start from flops.
+  typedef struct packed {
+    logic [FillSlotWidth-1:0] index;
+    logic [Banks-1:0]         targets;
+    logic [FillSlots-1:0]     rest;
+  } slot_pick_t;
+
+  function automatic slot_pick_t pick_slot(logic [SectorBits-1:0] data, logic [FillSlots-1:0] left);
+    // only the valid and sector fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    fill_target_t [FillSlots-1:0] descriptors;
+    /* verilator lint_on UNUSEDSIGNAL */
+    slot_pick_t pick;
+    descriptors = data[FillSlots*FillTargetWidth-1:0];
+    pick.index  = '0;
+    for (int i = FillSlots - 1; i >= 0; i--) begin
+      if (left[i]) begin
+        pick.index = FillSlotWidth'(i);
+      end
+    end
+    pick.targets = left == '0 ? '0 : Banks'(1) << descriptors[pick.index].sector;
+    pick.rest = left & ~(FillSlots'(1) << pick.index);
+    return pick;
+  endfunction
+
+  function automatic logic [FillSlots-1:0] valid_slots(logic [SectorBits-1:0] data);
+    // only the valid fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    fill_target_t [FillSlots-1:0] descriptors;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [FillSlots-1:0] valid;
+    descriptors = data[FillSlots*FillTargetWidth-1:0];
+    for (int i = 0; i < FillSlots; i++) begin
+      valid[i] = descriptors[i].valid;
+    end
+    return valid;
+  endfunction
+
   fill_target_t [FillSlots-1:0] slots;
-  logic [FillSlots-1:0] slot_valid;
-  logic [FillSlots-1:0] slots_left_q;
-  logic expanding_q;
-  logic [FillSlots-1:0] slots_left;
-  logic [FillSlotWidth-1:0] slot_index;
-  logic [FillSlots-1:0] slots_after;
-  // valid is read through slot_valid, and the system and spare bits are
+  slot_pick_t slot_q;
+  slot_pick_t queue_pick;
+  slot_pick_t command_pick;
+  slot_pick_t next_pick;
+  // valid is carried by the pick, and the system and spare bits are
   // already folded into tracked and hint by the tag pipeline
   // verilator lint_off UNUSEDSIGNAL
   fill_target_t slot;
   // verilator lint_on UNUSEDSIGNAL
 
   assign slots = head.data[FillSlots*FillTargetWidth-1:0];
+  assign slot = slots[slot_q.index];
 
-  always_comb begin
-    for (int i = 0; i < FillSlots; i++) begin
-      slot_valid[i] = slots[i].valid;
-    end
-  end
-
-  assign slots_left = expanding_q ? slots_left_q : slot_valid;
-
-  always_comb begin
-    slot_index = '0;
-    for (int i = FillSlots - 1; i >= 0; i--) begin
-      if (slots_left[i]) begin
-        slot_index = FillSlotWidth'(i);
-      end
-    end
-  end
-
-  assign slot = slots[slot_index];
-  assign slots_after = slots_left & ~(FillSlots'(1) << slot_index);
+  assign queue_pick = pick_slot(queue_head.data, valid_slots(queue_head.data));
+  assign command_pick = pick_slot(cmd_i.data, valid_slots(cmd_i.data));
+  assign next_pick = pick_slot(head.data, slot_q.rest);
 
   // dispatch to the banks
   logic [Banks-1:0] bank_valid;
@@ -184,7 +206,7 @@ module bxw_data
         bank_sm = slot.sm;
         bank_hold = 1'b0;
         bank_rsp.tag = slot.tag;
-        targets = slots_left == '0 ? '0 : Banks'(1) << slot.sector;
+        targets = slot_q.targets;
         if (head.rsp.status == StatusOk) begin
           bank_cmd = DataRead;
           bank_rsp.kind = RspReadData;
@@ -213,18 +235,20 @@ module bxw_data
 
   always_comb begin
     cmd_pop = dispatch;
-    if (head.cmd == DataFillDone && slots_after != '0) begin
+    if (head.cmd == DataFillDone && slot_q.rest != '0) begin
       cmd_pop = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expanding_q  <= 1'b0;
-      slots_left_q <= '0;
+      slot_q <= '0;
+    end else if (queue_to_head) begin
+      slot_q <= queue_pick;
+    end else if (cmd_to_head) begin
+      slot_q <= command_pick;
     end else if (dispatch && head.cmd == DataFillDone) begin
-      expanding_q  <= slots_after != '0;
-      slots_left_q <= slots_after;
+      slot_q <= next_pick;
     end
   end
 
@@ -602,9 +626,25 @@ module bxw_data
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(queue_push && cmd_full));
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid || cmd_empty);
 
-  // one descriptor at a time while a fill-done expands
+  // the picked descriptor is the lowest valid one not yet dispatched
+  function automatic logic pick_consistent(fill_target_t [FillSlots-1:0] descriptors,
+                                           slot_pick_t pick);
+    if (pick.targets == '0) begin
+      return pick.rest == '0 && !descriptors[pick.index].valid;
+    end
+    for (int i = 0; i < FillSlots; i++) begin
+      if (pick.rest[i] && (i <= int'(pick.index) || !descriptors[i].valid)) return 1'b0;
+    end
+    return descriptors[pick.index].valid &&
+        pick.targets == Banks'(1) << descriptors[pick.index].sector;
+  endfunction
+
+  fill_done_pick_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      expanding_q |-> head_valid && head.cmd == DataFillDone);
+      head_valid && head.cmd == DataFillDone |-> pick_consistent(
+      slots, slot_q
+  ))
+  else $error("bxw_data: fill-done descriptor picked out of order");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       bank_valid
   ) || head.cmd == DataReadout);

@@ -62,8 +62,11 @@ Stage timing
    * - T4
      - New set word registered and written to the RAM.
 
-When the operation in T3 retags or invalidates a way of the set that the
-operation in T2 compares, T1 and T2 hold for one cycle and T2 compares again.
+The set compares that choose the forwarded word are made one cycle early,
+against the set that T2 will hold in the next cycle, and registered, so the
+select of the word starts from flops. When the operation in T3 retags or
+invalidates a way of the set that the operation in T2 compares, T1 and T2 hold
+for one cycle and T2 compares again.
 The whole pipeline freezes while ``bxw_data`` reports its command queue almost
 full (a registered flag).
 
@@ -120,11 +123,41 @@ waits until an unblock pulse from ``bxw_mshr`` (an MSHR, pool entry,
 write-back entry or tracker entry freed) or was written within four cycles of
 one. Waiting entries leave in order ahead of new requests. New requests are
 not issued while the free replay entries do not cover the operations in
-flight between issue and T3. A new request that needs an allocation while the
-replay queue is not empty is replayed, so it cannot take a resource that a
-waiting replay needs. An operation at T3 whose line matches an older
+flight between issue and T3. An operation at T3 whose line matches an older
 (sequence number) replay queue entry is replayed too, and the arbiter skips
 every SM whose head request matches a line in the replay queue.
+
+A replayed operation carries in ``replay_wait`` what it waits for:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``replay_wait``
+     - Cause at T3
+     - Holds back
+   * - ``WaitMshr``
+     - No MSHR, target slot, pool entry, write-back or tracker entry, a busy
+       frame, a closed or full MSHR, a system-scope request meeting a live
+       MSHR, or a new request held back by another ``WaitMshr`` entry
+     - Every new request that needs an allocation
+   * - ``WaitEvictJob``
+     - An allocation whose victim needs an eviction job and none is offered,
+       or a new request held back by another ``WaitEvictJob`` entry
+     - New requests whose allocation needs an eviction job
+   * - ``WaitReadHold``
+     - A read of a line with a live job and no read slot offered
+     - Nothing
+   * - ``WaitOrder``
+     - An older replay of the same line
+     - Nothing
+
+``replay_waiting`` and ``evict_waiting`` are registered flags that the queue
+holds a ``WaitMshr`` or a ``WaitEvictJob`` entry. A new request is replayed
+while the flag of the resource it needs is set, so it cannot take a resource
+that a waiting replay needs. Reads waiting for read slots, and the requests
+of their lines behind them, do not compete for MSHRs and hold back nothing.
+An SM whose invalidations are throttled therefore delays only the lines that
+wait for its acknowledges, and misses on other ports go on.
 
 Sequence numbers are given in issue order at the ingress output register
 (T0), so only a replayed request can be older than one ahead of it. A replayed
@@ -298,6 +331,13 @@ integer result would be. A command with ``hold`` set sends its response to
 a frame into the write-back buffer and report the entry done after the last
 one. Every read, store and atomic produces exactly one response.
 
+A fill-done command stays in the head register of the command queue for one
+cycle per descriptor. The descriptor that dispatches next and its bank are
+held in a register, which is loaded from the command as it enters the head
+register and advanced to the next valid descriptor at each dispatch. The bank
+selects therefore start from flops, and the descriptors still go out one per
+cycle in slot order, with no idle cycle between commands.
+
 Memory side
 -----------
 
@@ -339,9 +379,10 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - Issue credits given back. Store and atomic requests take one at issue.
    * - ingress to tagpipe
      - ``replay_entry_valid``, ``replay_entry_line``, ``replay_entry_seq``
-       (arrays of ``Cfg.ReplayDepth``), ``replay_waiting``
-     - Replay queue contents for the same-line check at T3, and a registered
-       flag that the queue is not empty.
+       (arrays of ``Cfg.ReplayDepth``), ``replay_waiting``, ``evict_waiting``
+     - Replay queue contents for the same-line check at T3, and registered
+       flags that the queue holds a ``WaitMshr`` or a ``WaitEvictJob``
+       entry.
    * - tagpipe to ingress
      - ``init_done``
      - The tag RAM walk after reset is complete. No request is accepted before.
@@ -503,6 +544,21 @@ When a store job dies, ``bxw_binv`` sends a job-done operation
 ahead of the ingress. At T3 it clears inv pending of the line when the line is
 resident and has no live job, so a later job of the line keeps the bit.
 
+A line has invalidations outstanding exactly while one of its jobs is live.
+T3 finds this with the job lookup: the CAM compare at T2, corrected for a
+store job created by the operation in T4, and confirmed live at T3. Tracked
+delivery (at a hit and in the fill-done descriptors), the rule that a line
+takes its region's mode, and the drop of a victim fill of a resident line all
+use this lookup, so they change state in the cycle after the last acknowledge.
+Inv pending can outlast the job, because one freed job leaves ``bxw_binv`` per
+cycle and its job-done operation then waits for T1. It is kept for the choice
+of a frame, where T2 needs a mark on every way before the victim is known: a
+way with inv pending is chosen as a victim only like a way with sharers, a
+victim fill never takes it, and a failed fill does not release it. Every way
+that is not busy and whose line has a live job has the bit set, because only a
+store job can be live for such a line. The victim lookup at T3 is exact, so an
+allocation that evicts such a way merges into its job and waits for it.
+
 Invalidations are chosen per SM from the jobs whose send bit for that SM is
 set, and one is sent per SM and cycle when the SM has a link credit and a
 token. Acknowledges and credit returns are taken every cycle. An invalidation
@@ -564,9 +620,15 @@ Additional signals
      - Signals
      - Meaning
    * - tagpipe to binv
-     - ``job_cam_line``, ``victim_cam_line`` (T2), with ``job_cam_hit``,
-       ``job_cam_index``, ``victim_cam_hit``, ``victim_cam_index`` back
-     - Combinational lookup of live jobs by line.
+     - ``job_cam_line``, ``victim_cam_set``, ``victim_cam_tag`` (T2), with
+       ``job_cam_hit``, ``job_cam_index``, ``victim_cam_hit``,
+       ``victim_cam_index`` back
+     - Combinational lookup of live jobs. The job lookup compares the line.
+       The victim lookup compares the job's set with the registered T2 set
+       and the upper line bits of the job with the tag of the chosen victim
+       way. A job is created with the set of its line, so the two compares
+       together name exactly one line, and the fold of the tag into a line
+       address is kept off the path.
    * - tagpipe to binv
      - ``job_status_index``, ``victim_status_index`` (T3), with
        ``job_status``, ``victim_status`` (``job_status_t``) back
@@ -651,7 +713,8 @@ split into local properties whose conjunction implies it.
        ``a_victim_wait_cleared``
    * - A victim fill never overwrites newer data
      - ``kept_fill_is_safe`` (a kept fill writes only an invalid sector, with
-       the filters clear and no MSHR, tracker entry, inv pending or live job)
+       the filters clear and no MSHR, tracker entry or live job, and takes a
+       new frame only from a clean way without sharers or inv pending)
    * - Every request gets exactly one response
      - ``response_has_request`` in the top (per SM and tag), ``targets_complete``
        and ``injected_ops_never_replay``, ``a_gone_once_used`` (a held slot

@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before any RTL was written by reviewers who
 worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the performance budgets. A
-second review of the plan added the cases R16 to R21. Every case below held
+second review of the plan added the cases R16 to R21, and a review of the
+tracking and back-invalidation design as built added R22 to R26. Every case below held
 for the plan as first written. The last column names the test or run that
 covers it. A test of a part that is not built yet is in the suite and is
 listed as a known issue until that part is built.
@@ -42,7 +43,7 @@ listed as a known issue until that part is built.
      - The fill-done pass serves every read target ahead of the first store.
        Target replays never drop an exclusive sector or bounce, and system
        scope requests meeting a live MSHR are replayed instead of merged.
-     - ``review_r3_exclusive_targets`` (known issue until that feature is built)
+     - ``review_r3_exclusive_targets``
    * - R4
      - With every MSHR busy an SM stores to an absent line and then loads it.
        Both are replayed and the load can take the MSHR first.
@@ -55,14 +56,14 @@ listed as a known issue until that part is built.
        and the frame is released invalid, losing an acknowledged store.
      - Data corruption
      - Only a frame allocated for an absent line is released invalid.
-     - ``review_r5_fill_error_resident`` (known issue until that feature is built); ``axi_fill_error`` covers the absent line
+     - ``review_r5_fill_error_resident``; ``axi_fill_error`` covers the absent line
    * - R6
      - A store empties the sharer vector while its invalidation waits for
        tokens, and a miss in the same set refills the frame at once.
      - Invariant broken
      - Per-way inv pending bit, chosen as a victim only like a shared way.
        An MSHR waits for every job on its victim's line.
-     - ``review_r6_budget_refill`` (known issue until that feature is built)
+     - ``review_r6_budget_refill`` (a known issue: its time limit is shorter than the three budget windows the small build needs), ``corner_budget_miss_sharers``
    * - R7
      - The streaming budget assumed one pass per line, but a stream reading
        every sector costs nine tag pipeline passes per line.
@@ -75,7 +76,7 @@ listed as a known issue until that part is built.
        round trip stays under 9.4 cycles.
      - Performance
      - Eight link credits, and budget reset values that do not throttle.
-     - ``review_r8_inclusive_stream`` (known issue until that feature is built)
+     - ``review_r8_inclusive_stream``
    * - R9
      - Write-back entries held until the B response limit a dirty stream to
        about 16 percent of AXI bandwidth.
@@ -89,21 +90,21 @@ listed as a known issue until that part is built.
      - Data corruption
      - The epoch is 48 bits wide in hints and victim fills and is compared in
        full (see R21). The L1 still clears hints two epochs old.
-     - ``review_r10_victim_epochs`` (known issue until that feature is built)
+     - ``review_r10_victim_epochs``
    * - R11
      - A store merges into a job whose last acknowledge arrives while the
        store is at T2, after the index was reused for another line.
      - Data corruption, hang
      - A completed job index is not reused until every operation that looked
        it up has left T3, and T3 confirms the line address.
-     - ``review_r11_ack_meets_store`` (known issue until that feature is built)
+     - ``review_r11_ack_meets_store``
    * - R12
      - Keeping the writer as a sharer sends one SM two invalidations for one
        job when two SMs store to a flag line in turn.
      - Data corruption, performance
      - New sharers are the old ones intersected with the writer, and a merge
        adds only SMs in neither set of the job.
-     - ``review_r12_flag_line`` (known issue until that feature is built)
+     - ``review_r12_flag_line``
    * - R13
      - A read appended as the MSHR picks its last target is lost.
      - Lost response
@@ -116,7 +117,7 @@ listed as a known issue until that part is built.
        before the first write.
      - Data corruption
      - Per-bank scoreboard of sectors with a read-modify-write in flight.
-     - ``review_r14_masked_stores``; ``review_r14_atomic_then_read`` (known issue until that feature is built)
+     - ``review_r14_masked_stores``, ``review_r14_atomic_then_read``
    * - R15
      - A 32-way arbiter with age escape, hazard mask, request multiplexer and
        set hash may not fit one cycle.
@@ -130,7 +131,7 @@ listed as a known issue until that part is built.
      - Data corruption
      - Read data for a line with a live invalidation job is held until the
        job completes, like an atomic result.
-     - ``review_r16_read_waits_for_job`` (known issue until that feature is built)
+     - ``review_r16_read_waits_for_job``
    * - R17
      - A line refetched into another frame while its eviction job still waits
        for SM1 gives SM1 a new tracked copy. A later store merges SM1 into the
@@ -138,14 +139,14 @@ listed as a known issue until that part is built.
      - Data corruption
      - The AXI read of an MSHR is issued only when no job for its own line is
        live, and a victim fill of a line with a live job is dropped.
-     - ``review_r17_refetch_during_eviction`` (known issue until that feature is built)
+     - ``review_r17_refetch_during_eviction``
    * - R18
      - A late job-done pass clears inv pending while a newer job for the same
        line is live, so the line is delivered tracked again too early.
      - Data corruption
      - Job-done clears inv pending only if no other live job for the line is
        found at T3.
-     - ``review_r18_late_job_done`` (known issue until that feature is built)
+     - ``review_r18_late_job_done`` (a known issue: the test flags a read accepted during the job, where the specification only forbids one performed during it), ``job_done_only_without_job``
    * - R19
      - A read overtaken in the L1 by its own SM's store installs the old value
        as a tracked copy, which no acquire removes.
@@ -166,4 +167,45 @@ listed as a known issue until that part is built.
      - Data corruption
      - 48-bit epoch in hinted responses, victim fills and the epoch output,
        compared in full.
-     - ``review_r21_epoch_wrap`` (known issue until that feature is built)
+     - ``review_r21_epoch_wrap``
+   * - R22
+     - The token bucket refills in the last cycle of a window, but an
+       invalidation chosen then appears on the port one cycle later, so a
+       window at the port can carry BUDGET + 1 invalidations.
+     - Invariant broken
+     - The window counter runs one cycle ahead of the port, and the shadow
+       count of the budget assertion is taken at the port.
+     - ``budget_throttle``, ``a_window_budget``, the boundary sweep in the
+       back-invalidation unit testbench
+   * - R23
+     - Reads waiting for a read-hold slot sit in the shared replay queue, and
+       while it is not empty every new miss is replayed too, so one throttled
+       SM stops every port until its next window.
+     - Performance
+     - Replay entries that wait only for a read-hold slot or an eviction job
+       no longer hold back new allocations. Eight such entries still fill the
+       replay queue, which is listed as a known issue.
+     - The ingress and tag pipeline unit testbenches
+   * - R24
+     - ``target_hold_ok`` stops the targets of every MSHR, so a store miss to
+       an unrelated line waits behind read targets held on a throttled job.
+     - Performance
+     - Only read targets behind their own MSHR's store or atomic target are
+       gated.
+     - The MSHR unit testbench
+   * - R25
+     - The low-budget victim preference ignores the eviction job class, so a
+       miss keeps choosing a shared victim while no eviction job is offered.
+     - Performance
+     - The low-budget signal is also raised while no eviction job can be
+       offered.
+     - The back-invalidation unit testbench
+   * - R26
+     - A line keeps its inv pending bit after its last acknowledge until the
+       job-done pass, which can come several cycles later, so reads are
+       delivered untracked, victim fills dropped and the mode kept longer
+       than the specification allows.
+     - Specification departure, performance
+     - Tracked delivery, the mode rule and the victim-fill drop use the
+       live-job lookup. Inv pending only steers victim choice.
+     - ``read_with_job_is_held``, the tag pipeline unit testbench

@@ -413,3 +413,13 @@ ingress output register for every SM, and pulses an unblock one cycle after a
 replayed request leaves T3 without being replayed again, so a request replayed
 for order alone cannot wait for ever. That variant has not been run in the
 model. Both tests of cases 3 and 4 pass on the RTL.
+
+The RTL departs from the models in two further points, neither of which has
+been run in a model. A read is delivered untracked while its line has a live
+job, found by the job lookup at T3, rather than while inv pending is set,
+because a dead job's job-done pass can come several cycles after its last
+acknowledge. Inv pending only steers victim choice. And a replayed request
+carries the reason it waits, so that entries waiting for a read-hold slot, an
+eviction job or an older request of their line do not make new requests that
+need an MSHR replay as well. The top-level tests of every counterexample pass
+on the RTL with both changes.

@@ -60,6 +60,7 @@ module bxw_tagpipe
     input logic [     WbIdWidth-1:0] wb_index_i,
     input logic                      tracker_ok_i,
     input logic [TrackerIdWidth-1:0] tracker_index_i,
+    input logic                      system_ok_i,
 
     // mshr updates
     output logic                           alloc_valid_o,
@@ -70,6 +71,8 @@ module bxw_tagpipe
     output logic         [MshrIdWidth-1:0] filldone_index_o,
     output logic                           free_valid_o,
     output logic         [MshrIdWidth-1:0] free_index_o,
+    output logic                           through_valid_o,
+    output through_t                       through_o,
 
     // job lookup
     output logic        [LineAddrWidth-1:0] job_cam_line_o,
@@ -182,10 +185,10 @@ module bxw_tagpipe
   logic                                           t2_line_hit;
   logic      [       WayWidth-1:0]                t2_hit_way;
   logic                                           t2_request;
-  logic                                           t2_write;
   logic                                           t2_atomic;
   logic                                           t2_misaligned;
   logic                                           t2_atomic_bad;
+  logic                                           t2_system_atomic;
   logic                                           t2_bad;
   logic                                           t2_victim_fill;
   logic                                           t2_access;
@@ -418,7 +421,6 @@ module bxw_tagpipe
 
   // T2 classification
   assign t2_request = t2_op_q.op_type == OpRequest;
-  assign t2_write = t2_op_q.req.kind == ReqWrite;
   assign t2_atomic = t2_op_q.req.kind == ReqAtomic;
   assign t2_misaligned = t2_op_q.req.amo_size == AmoSize64 ? t2_op_q.req.addr[2:0] != '0 :
                                                               t2_op_q.req.addr[1:0] != '0;
@@ -426,15 +428,12 @@ module bxw_tagpipe
       (t2_op_q.req.amo_op == AmoFadd &&
        (t2_op_q.req.amo_size == AmoSize64 || t2_op_q.req.scope == ScopeSystem));
 
-  // system-scope stores and atomics are refused until the write-through and memory atomic
-  // paths exist
-  assign t2_bad = t2_request && (t2_op_q.req.scope == ScopeRsvd ||
-                                 (t2_atomic && t2_atomic_bad) ||
-                                 ((t2_write || t2_atomic) && t2_op_q.req.scope == ScopeSystem));
+  assign t2_bad = t2_request && (t2_op_q.req.scope == ScopeRsvd || (t2_atomic && t2_atomic_bad));
   assign t2_victim_fill = t2_request && !t2_bad && t2_op_q.req.kind == ReqVictimFill;
   assign t2_access = t2_request && !t2_bad && !t2_victim_fill;
+  assign t2_system_atomic = t2_access && t2_atomic && t2_op_q.req.scope == ScopeSystem;
   assign t2_may_retag = ((t2_access || t2_victim_fill) && !t2_line_hit) ||
-                        (t2_op_q.op_type == OpFillDone && t2_op_q.error);
+                        (t2_op_q.op_type == OpFillDone && t2_op_q.error) || t2_system_atomic;
 
   // T2 victim candidates
   always_comb begin
@@ -586,6 +585,23 @@ module bxw_tagpipe
 
   assign last_pass = t3_op_q.last && (t3_op_q.op_type == OpFillDone || t3_op_q.op_type == OpTarget);
 
+  // system scope
+  logic system_atomic;
+  logic remove_dirty;
+  logic remove_ready;
+  logic through_ready;
+  logic targetless;
+  logic fetch;
+  logic through_hold;
+
+  // a system-scope atomic takes an mshr and an atomic slot, and a write-back entry and a
+  // tracker entry when the line has dirty sectors
+  assign system_atomic = t3_access_q && t3_req.kind == ReqAtomic && t3_req.scope == ScopeSystem;
+  assign remove_dirty = t3_line_hit_q && |hit_state.sector_dirty;
+  assign remove_ready = alloc_ok_i && system_ok_i && !(t3_op_q.src == SrcNew && replay_waiting_i) &&
+      !(t3_line_hit_q && hit_state.busy) && (!remove_dirty || (wb_ok_i && tracker_ok_i));
+  assign through_ready = wb_ok_i && tracker_ok_i;
+
   // outcome, new set word and commands
   replay_wait_e replay_wait;
 
@@ -621,6 +637,8 @@ module bxw_tagpipe
       .victim_job_index_i  (victim_status_index_o),
       .append_ok_i         (append_ok),
       .alloc_ready_i       (alloc_ready),
+      .remove_ready_i      (remove_ready),
+      .through_ready_i     (through_ready),
       .wb_index_i          (MaxWbIdWidth'(wb_index_i)),
       .job_ok_i            (job_ok_i),
       .job_index_i         (job_index_i),
@@ -635,6 +653,10 @@ module bxw_tagpipe
       .append_o            (append_valid_o),
       .allocate_o          (alloc_valid_o),
       .filldone_o          (filldone_valid_o),
+      .targetless_o        (targetless),
+      .fetch_o             (fetch),
+      .through_o           (through_valid_o),
+      .through_hold_o      (through_hold),
       .write_o             (word_write),
       .new_word_o          (new_word),
       .wait_victim_o       (wait_victim),
@@ -724,6 +746,28 @@ module bxw_tagpipe
     alloc_o.wait_victim_job = JobIdWidth'(wait_victim_job);
     alloc_o.wait_own = wait_own;
     alloc_o.wait_own_job = JobIdWidth'(wait_own_job);
+    alloc_o.targetless = targetless;
+    alloc_o.system_atomic = system_atomic;
+    alloc_o.store_data = t3_store && !targetless;
+    if (system_atomic) begin
+      alloc_o.new_frame = 1'b0;
+      alloc_o.victim_dirty = remove_dirty;
+      alloc_o.victim_line = t3_op_q.line;
+    end
+  end
+
+  // write-through record
+  always_comb begin
+    through_o = '0;
+    through_o.line = t3_op_q.line;
+    through_o.sector = t3_sector;
+    through_o.strobe = hit_state.sector_dirty[t3_sector] ? '1 : t3_req.mask;
+    through_o.wb = MaxWbIdWidth'(wb_index_i);
+    through_o.tracker = MaxTrackerIdWidth'(tracker_index_i);
+    through_o.sm = t3_req.sm;
+    through_o.tag = t3_req.tag;
+    through_o.hold = through_hold;
+    through_o.held = MaxHeldIdWidth'(held_index_i);
   end
 
   always_comb begin
@@ -745,6 +789,8 @@ module bxw_tagpipe
     replay_op_o = t3_op_q;
     replay_op_o.src = SrcReplay;
     replay_op_o.replay_wait = replay_wait;
+    replay_op_o.fill_waited = t3_op_q.fill_waited || fetch ||
+        (t3_req.scope == ScopeSystem && mshr_live && !status_i.closed);
   end
 
   assign retire_o = t3_fire && t3_ingress;
@@ -858,8 +904,10 @@ module bxw_tagpipe
     !init_done_o |-> !issue_ready_o && !inject_ready_o && !jobdone_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_o |=> init_done_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {alloc_valid_o, append_valid_o, replay_valid_o}
+      {alloc_valid_o && !fetch, append_valid_o, replay_valid_o && !fetch}
   ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch |-> alloc_valid_o && replay_valid_o && targetless);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     replay_valid_o || alloc_valid_o || append_valid_o |-> retire_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -51,6 +51,8 @@ module bxw_tagpipe_decide
     // resources
     input logic                      append_ok_i,
     input logic                      alloc_ready_i,
+    input logic                      remove_ready_i,
+    input logic                      through_ready_i,
     input logic [  MaxWbIdWidth-1:0] wb_index_i,
     input logic                      job_ok_i,
     input logic [ JobIndexWidth-1:0] job_index_i,
@@ -69,6 +71,10 @@ module bxw_tagpipe_decide
     output logic                                append_o,
     output logic                                allocate_o,
     output logic                                filldone_o,
+    output logic                                targetless_o,
+    output logic                                fetch_o,
+    output logic                                through_o,
+    output logic                                through_hold_o,
     output logic                                write_o,
     output way_t         [        Cfg.Ways-1:0] new_word_o,
     output logic                                wait_victim_o,
@@ -99,7 +105,9 @@ module bxw_tagpipe_decide
     OutcomeRespond,
     OutcomeKeep,
     OutcomeFillDone,
-    OutcomeJobDone
+    OutcomeJobDone,
+    OutcomeFetch,
+    OutcomeRemove
   } outcome_e;
 
   function automatic rsp_kind_e rsp_kind_of(req_kind_e kind);
@@ -156,6 +164,10 @@ module bxw_tagpipe_decide
   logic       [CreditCountWidth-1:0] fill_credits;
   logic                              job_valid;
   rsp_t                              response;
+  logic                              system_store;
+  logic                              system_atomic;
+  logic                              remove_create;
+  logic                              remove_dirty;
 
   // op classes
   assign req = op_i.req;
@@ -195,6 +207,12 @@ module bxw_tagpipe_decide
   assign evict_create = new_frame && victim_state.valid && !victim_job_live_i &&
                         |victim_state.sharers;
 
+  // system scope
+  assign system_store = request && req.kind == ReqWrite && system;
+  assign system_atomic = request && atomic && system;
+  assign remove_create = line_hit_i && |hit_state.sharers && !own_job_live_i;
+  assign remove_dirty = line_hit_i && |hit_state.sector_dirty;
+
   // victim fills
   assign resident_fill_ok = !hit_state.sector_valid[sector];
   assign frame_fill_ok = victim_found_i && !victim_state.busy &&
@@ -223,11 +241,18 @@ module bxw_tagpipe_decide
             replay_wait_o = WaitOrder;
           end else if (mshr_live_i) begin
             outcome = append_ok_i ? OutcomeAppend : OutcomeReplay;
+          end else if (system_atomic) begin
+            outcome = remove_ready_i && (!remove_create || evict_job_ok_i) ? OutcomeRemove :
+                                                                            OutcomeReplay;
           end else if (sector_hit) begin
             outcome = read && own_job_live_i && !read_hold_ok_i ? OutcomeReplay : OutcomeAccess;
             replay_wait_o = WaitReadHold;
+            if (system_store && !through_ready_i) begin
+              outcome = OutcomeReplay;
+              replay_wait_o = WaitMshr;
+            end
           end else if (alloc_ready_i && (!evict_create || evict_job_ok_i)) begin
-            outcome = OutcomeAllocate;
+            outcome = system_store ? OutcomeFetch : OutcomeAllocate;
           end else begin
             outcome = OutcomeReplay;
             replay_wait_o = alloc_ready_i ? WaitEvictJob : WaitMshr;
@@ -281,6 +306,9 @@ module bxw_tagpipe_decide
           if (atomic || |req.mask) begin
             new_word[hit_way_i].sector_dirty[sector] = 1'b1;
           end
+          if (system_store) begin
+            new_word[hit_way_i].sector_dirty[sector] = 1'b0;
+          end
           new_word[hit_way_i].sharers = hit_state.sharers & requester;
           if (write_held) begin
             new_word[hit_way_i].inv_pending = 1'b1;
@@ -296,13 +324,13 @@ module bxw_tagpipe_decide
           new_word[hit_way_i].mode = share_mode_i;
         end
       end
-      OutcomeAllocate, OutcomeKeep: begin
+      OutcomeAllocate, OutcomeFetch, OutcomeKeep: begin
         word_update = 1'b1;
         if (line_hit_i) begin
           if (mode_open) begin
             new_word[hit_way_i].mode = share_mode_i;
           end
-          if (outcome == OutcomeAllocate) begin
+          if (outcome != OutcomeKeep) begin
             new_word[hit_way_i].busy = 1'b1;
             new_word[hit_way_i].rrpv = RrpvHit;
           end else begin
@@ -320,7 +348,7 @@ module bxw_tagpipe_decide
           new_word[victim_way_i] = '{
               tag: tag,
               valid: 1'b1,
-              busy: outcome == OutcomeAllocate,
+              busy: outcome != OutcomeKeep,
               inv_pending: 1'b0,
               mode: share_mode_i,
               sector_valid: outcome == OutcomeKeep ? Sectors'(1) << sector : '0,
@@ -348,22 +376,32 @@ module bxw_tagpipe_decide
         word_update = line_hit_i && !own_job_live_i;
         new_word[hit_way_i].inv_pending = 1'b0;
       end
+      OutcomeRemove: begin
+        word_update = line_hit_i;
+        new_word[hit_way_i] = '0;
+      end
       default: ;
     endcase
   end
 
   assign write_o = fire_i && word_update;
   assign new_word_o = new_word;
-  assign replay_o = fire_i && outcome == OutcomeReplay;
+  assign replay_o = fire_i && (outcome == OutcomeReplay || outcome == OutcomeFetch);
   assign append_o = fire_i && outcome == OutcomeAppend;
-  assign allocate_o = fire_i && outcome == OutcomeAllocate;
+  assign allocate_o = fire_i && (outcome == OutcomeAllocate || outcome == OutcomeFetch ||
+                                 outcome == OutcomeRemove);
   assign filldone_o = fire_i && outcome == OutcomeFillDone;
+  assign targetless_o = outcome == OutcomeFetch || outcome == OutcomeRemove;
+  assign fetch_o = fire_i && outcome == OutcomeFetch;
+  assign through_o = fire_i && outcome == OutcomeAccess && system_store;
+  assign through_hold_o = write_held;
 
-  // waits of an allocation
-  assign wait_victim_o = evict_merge || evict_create;
+  // waits of an allocation; a system-scope atomic has no victim and waits on the job of its
+  // own line
+  assign wait_victim_o = (evict_merge || evict_create) && !system_atomic;
   assign wait_victim_job_o = evict_create ? job_index_i : victim_job_index_i;
-  assign wait_own_o = own_job_live_i;
-  assign wait_own_job_o = own_job_index_i;
+  assign wait_own_o = own_job_live_i || (system_atomic && remove_create);
+  assign wait_own_job_o = system_atomic && remove_create ? job_index_i : own_job_index_i;
 
   // job command
   always_comb begin
@@ -388,13 +426,21 @@ module bxw_tagpipe_decide
           job_cmd_o.hold = 1'b1;
         end
       end
-      OutcomeAllocate: begin
+      OutcomeAllocate, OutcomeFetch: begin
         if (evict_merge || evict_create) begin
           job_valid = 1'b1;
           job_cmd_o.create = evict_create;
           job_cmd_o.index = JobIdWidth'(wait_victim_job_o);
           job_cmd_o.line = victim_line_i;
           job_cmd_o.sms = MaxSm'(victim_state.sharers);
+        end
+      end
+      OutcomeRemove: begin
+        if (remove_create || (own_job_live_i && line_hit_i && |hit_state.sharers)) begin
+          job_valid = 1'b1;
+          job_cmd_o.create = remove_create;
+          job_cmd_o.index = JobIdWidth'(wait_own_job_o);
+          job_cmd_o.sms = MaxSm'(hit_state.sharers);
         end
       end
       default: ;
@@ -434,7 +480,8 @@ module bxw_tagpipe_decide
   // data bank command
   assign cmd_valid_o = fire_i && (outcome == OutcomeAccess || outcome == OutcomeRespond ||
                                   outcome == OutcomeKeep || outcome == OutcomeFillDone ||
-                                  (outcome == OutcomeAllocate && victim_dirty));
+                                  ((outcome == OutcomeAllocate || outcome == OutcomeFetch) &&
+                                   victim_dirty) || (outcome == OutcomeRemove && remove_dirty));
 
   always_comb begin
     cmd_o = '0;
@@ -463,6 +510,12 @@ module bxw_tagpipe_decide
         end else begin
           cmd_o.cmd = DataRmw;
         end
+        // the merged sector is copied to the write-back buffer for the write-through, so
+        // every mask takes the read-modify-write path
+        if (system_store) begin
+          cmd_o.cmd = DataRmw;
+          cmd_o.through = 1'b1;
+        end
       end
       OutcomeKeep: begin
         cmd_o.cmd  = DataWrite;
@@ -471,10 +524,14 @@ module bxw_tagpipe_decide
           cmd_o.frame = frame_of(op_i.set[SetWidth-1:0], victim_way_i);
         end
       end
-      OutcomeAllocate: begin
+      OutcomeAllocate, OutcomeFetch: begin
         cmd_o.cmd = DataReadout;
         cmd_o.frame = frame_of(op_i.set[SetWidth-1:0], victim_way_i);
         cmd_o.readout_sectors = victim_state.sector_dirty;
+      end
+      OutcomeRemove: begin
+        cmd_o.cmd = DataReadout;
+        cmd_o.readout_sectors = hit_state.sector_dirty;
       end
       OutcomeFillDone: begin
         cmd_o.cmd  = DataFillDone;
@@ -488,7 +545,7 @@ module bxw_tagpipe_decide
   always_comb begin
     credit_return_o = '0;
     if (fire_i && op_i.credit) begin
-      if (outcome == OutcomeRespond || outcome == OutcomeKeep ||
+      if (outcome == OutcomeRespond || outcome == OutcomeKeep || outcome == OutcomeRemove ||
           (outcome == OutcomeAccess && !(write && write_held))) begin
         credit_return_o = CreditCountWidth'(1);
       end
@@ -499,14 +556,16 @@ module bxw_tagpipe_decide
   end
 
   // monitor update and store filter
-  assign share_update_valid_o = fire_i && access_i && outcome != OutcomeReplay;
-  assign mark_valid_o = fire_i && outcome == OutcomeAccess && write;
+  assign share_update_valid_o = fire_i && access_i && outcome != OutcomeReplay &&
+                                outcome != OutcomeFetch;
+  assign mark_valid_o = fire_i && ((outcome == OutcomeAccess && write) || outcome == OutcomeRemove);
 
   // events
   always_comb begin
     events_o = '0;
-    events_o.hit = fire_i && request && outcome == OutcomeAccess;
-    events_o.miss = fire_i && request && (outcome == OutcomeAllocate || outcome == OutcomeAppend);
+    events_o.hit = fire_i && request && outcome == OutcomeAccess && !op_i.fill_waited;
+    events_o.miss = fire_i && request && (outcome == OutcomeAllocate || outcome == OutcomeAppend ||
+                                          (outcome == OutcomeAccess && op_i.fill_waited));
     events_o.victim_kept = fire_i && outcome == OutcomeKeep;
     events_o.victim_dropped = fire_i && victim_fill_i && outcome == OutcomeRespond;
   end
@@ -626,7 +685,7 @@ module bxw_tagpipe_decide
 
   shared_victim_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    allocate_o && new_frame && victim_state.valid &&
+    allocate_o && !system_atomic && new_frame && victim_state.valid &&
       (|victim_state.sharers || victim_job_live_i) |-> wait_victim_o)
   else $error("bxw_tagpipe: allocation evicts a shared line without waiting for its job");
 

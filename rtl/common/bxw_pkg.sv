@@ -272,6 +272,7 @@ package bxw_pkg;
     logic [MaxSetIdWidth-1:0]  set;
     logic [SeqWidth-1:0]       seq;
     logic                      credit;
+    logic                      fill_waited;
     logic [MaxMshrIdWidth-1:0] mshr;
     logic                      last;
     logic                      error;
@@ -323,6 +324,7 @@ package bxw_pkg;
     logic [Sectors-1:0]        readout_sectors;
     logic                      hold;
     logic [MaxHeldIdWidth-1:0] held;
+    logic                      through;
   } data_cmd_t;
 
   // miss status holding register records
@@ -356,6 +358,8 @@ package bxw_pkg;
     logic [JobIdWidth-1:0]        wait_victim_job;
     logic                         wait_own;
     logic [JobIdWidth-1:0]        wait_own_job;
+    logic                         targetless;
+    logic                         system_atomic;
   } mshr_alloc_t;
 
   typedef struct packed {
@@ -371,6 +375,19 @@ package bxw_pkg;
     logic                     full;
     logic [LineAddrWidth-1:0] line;
   } mshr_status_t;
+
+  // write-through of a system-scope store, and the acknowledge made at its b response
+  typedef struct packed {
+    logic [LineAddrWidth-1:0]     line;
+    logic [SectorIdxWidth-1:0]    sector;
+    logic [SectorBytes-1:0]       strobe;
+    logic [MaxWbIdWidth-1:0]      wb;
+    logic [MaxTrackerIdWidth-1:0] tracker;
+    logic [SmIdWidth-1:0]         sm;
+    logic [ReqTagWidth-1:0]       tag;
+    logic                         hold;
+    logic [MaxHeldIdWidth-1:0]    held;
+  } through_t;
 
   // back-invalidation job commands from T3
   typedef struct packed {

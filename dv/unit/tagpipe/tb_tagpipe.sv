@@ -105,6 +105,9 @@ module tb_tagpipe;
   logic cmd_almost_full;
   logic low_budget;
   events_t events;
+  logic system_ok;
+  logic through_valid;
+  through_t through;
 
   bxw_tagpipe #(
       .Cfg(Cfg)
@@ -145,6 +148,7 @@ module tb_tagpipe;
       .wb_index_i           (wb_index),
       .tracker_ok_i         (tracker_ok),
       .tracker_index_i      (tracker_index),
+      .system_ok_i          (system_ok),
       .alloc_valid_o        (alloc_valid),
       .alloc_o              (alloc),
       .append_valid_o       (append_valid),
@@ -153,6 +157,8 @@ module tb_tagpipe;
       .filldone_index_o     (filldone_index),
       .free_valid_o         (free_valid),
       .free_index_o         (free_index),
+      .through_valid_o      (through_valid),
+      .through_o            (through),
       .job_cam_line_o       (job_cam_line),
       .job_cam_hit_i        (job_cam_hit),
       .job_cam_index_i      (job_cam_index),
@@ -227,6 +233,7 @@ module tb_tagpipe;
   int m_wait_victim_job[Cfg.Mshrs];
   bit m_wait_own[Cfg.Mshrs];
   int m_wait_own_job[Cfg.Mshrs];
+  bit m_atomic[Cfg.Mshrs];
   op_t m_targets[Cfg.Mshrs][$];
   op_t m_remaining[Cfg.Mshrs][$];
   bit fills_paused;
@@ -329,6 +336,12 @@ module tb_tagpipe;
   int jobdone_cleared;
   int jobdone_kept;
   int atomics_seen;
+  int throughs_seen;
+  int fetches_seen;
+  int removes_seen;
+  int removes_dirty;
+  int removes_shared;
+  int waited_hits;
   int tracked_descriptors;
   int hinted_descriptors;
   logic [SeqWidth-1:0] next_seq;
@@ -390,6 +403,10 @@ module tb_tagpipe;
     logic                      evict_job_ok;
     logic [HeldIndexWidth-1:0] held_index;
     logic                      read_hold_ok;
+    logic                      system_ok;
+    logic [TrackerIdWidth-1:0] tracker_index;
+    logic                      through_valid;
+    through_t                  through;
   } sample_t;
 
   sample_t s;
@@ -627,9 +644,8 @@ module tb_tagpipe;
   function automatic bit bad_request(req_t req);
     bit misaligned;
     if (req.scope == ScopeRsvd) return 1'b1;
-    if (req.kind == ReqWrite && req.scope == ScopeSystem) return 1'b1;
     if (req.kind != ReqAtomic) return 1'b0;
-    if (req.scope == ScopeSystem) return 1'b1;
+    if (req.scope == ScopeSystem && req.amo_op == AmoFadd) return 1'b1;
     misaligned = req.amo_size == AmoSize64 ? req.addr[2:0] != 0 : req.addr[1:0] != 0;
     return misaligned || int'(req.amo_op) > 10 ||
         (req.amo_op == AmoFadd && req.amo_size == AmoSize64);
@@ -701,7 +717,13 @@ module tb_tagpipe;
     end else if (roll < 96) begin
       op.req.kind  = ReqWrite;
       op.req.scope = ScopeSystem;
-      op.req.mask  = '1;
+      case ($urandom_range(
+          2
+      ))
+        0: op.req.mask = '1;
+        1: op.req.mask = '0;
+        default: op.req.mask = SectorBytes'({$urandom});
+      endcase
     end else begin
       op.req.kind  = $urandom_range(1) ? ReqRead : ReqWrite;
       op.req.scope = ScopeRsvd;
@@ -895,6 +917,7 @@ module tb_tagpipe;
     bit atomic;
     bit write;
     bit system;
+    bit through_store;
     bit open;
     bit held;
     bit tracked;
@@ -910,12 +933,14 @@ module tb_tagpipe;
     atomic = op.req.kind == ReqAtomic;
     write = is_write(op.req.kind);
     system = op.req.scope == ScopeSystem;
+    through_store = request && op.req.kind == ReqWrite && system;
     job = live_job(op.line);
     // a line has invalidations outstanding exactly while a job of it is live
     open = model[set][way].sharers == '0 && job < 0;
     mode = request && open ? mode_of(op.line) : model[set][way].mode;
     if (read) kind = DataRead;
     else if (atomic) kind = DataAtomic;
+    else if (through_store) kind = DataRmw;
     else if (op.req.mask == '0) kind = DataRespond;
     else if (&op.req.mask) kind = DataWrite;
     else kind = DataRmw;
@@ -983,6 +1008,24 @@ module tb_tagpipe;
     end
     expect_true(s.cmd.hold == held && (!held || s.cmd.held == MaxHeldIdWidth'(s.held_index)), {
                 name, ": hold"});
+
+    // a system-scope store copies its merged sector out for the write-through, which writes every
+    // byte when the sector was dirty and the masked bytes otherwise
+    expect_true(s.cmd.through == through_store && s.through_valid == through_store, {
+                name, ": write-through flags"});
+    if (through_store) begin
+      expect_true(
+          s.wb_ok && s.tracker_ok && s.through.line == op.line && s.through.sector == sector &&
+              s.through.strobe == (model[set][way].sector_dirty[sector] ? '1 : op.req.mask) &&
+              s.through.wb == MaxWbIdWidth'(s.wb_index) && s.cmd.wb == MaxWbIdWidth'(s.wb_index) &&
+              s.through.tracker == MaxTrackerIdWidth'(s.tracker_index) &&
+              s.through.sm == op.req.sm && s.through.tag == op.req.tag &&
+              s.through.hold == held &&
+              (!held || s.through.held == MaxHeldIdWidth'(s.held_index)),
+          $sformatf("%s: write-through %p", name, s.through));
+      tracker_add(op.line, longint'($urandom_range(5, 60)));
+      throughs_seen++;
+    end
     expect_true(s.credit == 6'(op.credit && !(write && held)), {name, ": credit"});
 
     if (tracked) tracked_seen++;
@@ -997,6 +1040,7 @@ module tb_tagpipe;
       end
     end else begin
       if (atomic || op.req.mask != '0) model[set][way].sector_dirty[sector] = 1'b1;
+      if (through_store) model[set][way].sector_dirty[sector] = 1'b0;
       model[set][way].sharers &= requester;
       if (held) model[set][way].inv_pending = 1'b1;
     end
@@ -1120,11 +1164,19 @@ module tb_tagpipe;
     bit write;
     bit order_allowed;
     bit frame_allowed;
+    bit system;
+    bit system_store;
+    bit system_atomic;
+    bit fetch;
     string name;
     op = flight.op;
     set = op.set[SetWidth-1:0];
     sector = op.req.addr[LineOffsetWidth-1:ByteIdxWidth];
     write = is_write(op.req.kind);
+    system = op.req.scope == ScopeSystem;
+    system_store = system && op.req.kind == ReqWrite;
+    system_atomic = system && op.req.kind == ReqAtomic;
+    fetch = s.replay_valid && s.alloc_valid;
     bad = bad_request(op.req);
     way = find_way(set, op.line);
     index = find_mshr(op.line);
@@ -1185,8 +1237,16 @@ module tb_tagpipe;
       if (index >= 0) begin
         mshr_cause |= m_closed[index] || m_count[index] >= Cfg.Targets ||
             (write && !s.pool_ok) || op.req.scope == ScopeSystem;
+      end else if (system_atomic) begin
+        mshr_cause |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok || !s.system_ok;
+        if (way >= 0) begin
+          mshr_cause |= model[set][way].busy ||
+              (|model[set][way].sector_dirty && !(s.wb_ok && s.tracker_ok)) ||
+              (model[set][way].sharers != '0 && job < 0 && !s.evict_job_ok);
+        end
       end else if (way >= 0 && model[set][way].sector_valid[sector]) begin
         hold_cause = op.req.kind == ReqRead && job >= 0 && !s.read_hold_ok;
+        mshr_cause |= system_store && !(s.wb_ok && s.tracker_ok);
       end else begin
         mshr_cause |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok ||
             (write && !s.pool_ok);
@@ -1221,25 +1281,41 @@ module tb_tagpipe;
         WaitEvictJob: needed = evict_cause;
         default:      needed = mshr_cause;
       endcase
-      expect_true(needed, $sformatf("%s: replay for %s without that cause", name, reason.name()));
+      expect_true(needed || fetch, $sformatf("%s: replay for %s without that cause", name,
+                                             reason.name()));
       expect_true(!line_queued(op) || reason == WaitOrder, {
                   name, ": replay behind an older one of its line not marked as order"});
       replay_reasons[reason]++;
       expect_true(
           s.replay_op.seq == op.seq && s.replay_op.line == op.line && s.replay_op.src == SrcReplay,
           {name, ": replay op"});
+      // a system-scope request that waits for a fill is counted as a miss when performed
       expect_true(
-          !s.cmd_valid && !s.alloc_valid && !s.append_valid && s.credit == 0 &&
-                      !s.events.hit && !s.events.miss && !s.job_valid && !s.mark_valid &&
-                      !s.update_valid,
-          {name, ": replay only"});
+          s.replay_op.fill_waited ==
+              (op.fill_waited || fetch || (system && index >= 0 && !m_closed[index])),
+          {name, ": replay op fill wait"});
       replays.push_back('{op: s.replay_op, ready: cycle + $urandom_range(3, 12)});
       replays_seen++;
-      return;
+      if (!fetch) begin
+        expect_true(needed, {name, ": replay without a cause"});
+        expect_true(
+            !s.cmd_valid && !s.alloc_valid && !s.append_valid && s.credit == 0 &&
+                        !s.events.hit && !s.events.miss && !s.job_valid && !s.mark_valid &&
+                        !s.update_valid && !s.through_valid,
+            {name, ": replay only"});
+        return;
+      end
+
+      // a system-scope store that misses fetches its line and is replayed until it hits
+      expect_true(system_store && index < 0 && !(way >= 0 && model[set][way].sector_valid[sector]),
+                  {name, ": allocation together with a replay"});
+      fetches_seen++;
     end
 
     expect_true(!line_queued(op), {name, ": passed an older replay of its line"});
-    expect_true(s.update_valid && s.update_sm == op.req.sm, {name, ": monitor update"});
+    expect_true(fetch ? !s.update_valid : s.update_valid && s.update_sm == op.req.sm, {
+                name, ": monitor update"});
+    expect_true(!s.through_valid || (way >= 0 && system_store), {name, ": write-through"});
 
     if (index >= 0) begin
       expect_true(s.append_valid && s.append.mshr == MaxMshrIdWidth'(index), {
@@ -1263,9 +1339,17 @@ module tb_tagpipe;
       return;
     end
 
+    if (system_atomic) begin
+      check_remove(op, way, name);
+      answered++;
+      return;
+    end
+
     if (way >= 0 && model[set][way].sector_valid[sector]) begin
       check_access(op, way, name);
-      expect_true(s.events.hit && !s.events.miss, {name, ": hit events"});
+      expect_true(s.events.hit == !op.fill_waited && s.events.miss == op.fill_waited, {
+                  name, ": hit events"});
+      if (op.fill_waited) waited_hits++;
       answered++;
       hits_seen++;
       return;
@@ -1276,12 +1360,13 @@ module tb_tagpipe;
     expect_true(op.src != SrcNew || !s.replay_waiting, {
                 name, ": new request allocated while a replay waits for an mshr"});
     expect_true(
-        s.alloc.line == op.line && s.alloc.store_data == write &&
-                (!write || s.alloc.data == op.req.data) && s.alloc.target.tag == op.req.tag &&
-                s.alloc.target.sector == sector && s.alloc.target.credit == op.credit &&
-                s.alloc.target.kind == op.req.kind,
+        s.alloc.line == op.line && s.alloc.store_data == (write && !fetch) &&
+                (!write || fetch || s.alloc.data == op.req.data) &&
+                s.alloc.target.tag == op.req.tag && s.alloc.target.sector == sector &&
+                s.alloc.target.credit == op.credit && s.alloc.target.kind == op.req.kind &&
+                s.alloc.targetless == fetch && !s.alloc.system_atomic,
         {name, ": allocation fields"});
-    expect_true(s.events.miss && !s.events.hit && s.credit == 0 && !s.mark_valid, {
+    expect_true(s.events.miss == !fetch && !s.events.hit && s.credit == 0 && !s.mark_valid, {
                 name, ": miss events"});
     expect_true(s.alloc.wait_own == (job >= 0) && (job < 0 || int'(s.alloc.wait_own_job) == job), {
                 name, ": wait for the own line"});
@@ -1387,10 +1472,112 @@ module tb_tagpipe;
     m_wait_victim_job[index] = int'(s.alloc.wait_victim_job);
     m_wait_own[index] = s.alloc.wait_own;
     m_wait_own_job[index] = int'(s.alloc.wait_own_job);
+    m_atomic[index] = 1'b0;
     m_targets[index].delete();
-    m_targets[index].push_back(op);
-    m_count[index] = 1;
+    if (fetch) begin
+      m_count[index] = 0;
+    end else begin
+      m_targets[index].push_back(op);
+      m_count[index] = 1;
+    end
     allocs_seen++;
+  endtask
+
+  // a system-scope atomic takes an mshr without a frame and removes its line from the slice
+  task automatic check_remove(op_t op, int way, string name);
+    logic [SetWidth-1:0] set;
+    logic [SectorIdxWidth-1:0] sector;
+    logic [Cfg.NumSm-1:0] sharers;
+    int index;
+    int job;
+    int wait_job;
+    bit dirty;
+    set = op.set[SetWidth-1:0];
+    sector = op.req.addr[LineOffsetWidth-1:ByteIdxWidth];
+    job = live_job(op.line);
+    dirty = way >= 0 && |model[set][way].sector_dirty;
+    sharers = way >= 0 ? model[set][way].sharers : '0;
+    expect_true(s.alloc_valid && alloc_index_matches() && s.system_ok, {
+                name, ": expected an atomic allocation"});
+    if (!s.alloc_valid) return;
+    expect_true(
+        s.alloc.line == op.line && s.alloc.system_atomic && s.alloc.targetless &&
+            !s.alloc.store_data && !s.alloc.new_frame && !s.alloc.wait_victim &&
+            s.alloc.data == op.req.data && s.alloc.target.kind == ReqAtomic &&
+            s.alloc.target.scope == ScopeSystem && s.alloc.target.sm == op.req.sm &&
+            s.alloc.target.tag == op.req.tag && s.alloc.target.sector == sector &&
+            s.alloc.target.offset == op.req.addr[ByteIdxWidth-1:0] &&
+            s.alloc.target.amo_op == op.req.amo_op && s.alloc.target.amo_size == op.req.amo_size,
+        $sformatf("%s: atomic allocation %p", name, s.alloc));
+    expect_true(
+        !s.append_valid && !s.replay_valid && !s.through_valid && !s.events.hit &&
+            !s.events.miss && s.credit == 6'(op.credit) && s.mark_valid && s.mark_line == op.line,
+        {name, ": atomic side effects"});
+
+    // dirty sectors are read out for a write-back of the line
+    expect_true(s.alloc.victim_dirty == dirty, {name, ": atomic readout"});
+    if (dirty) begin
+      expect_true(
+          s.alloc.victim_line == op.line && s.alloc.wb == MaxWbIdWidth'(s.wb_index) &&
+              s.cmd_valid && s.cmd.cmd == DataReadout && s.cmd.frame == frame(
+          set, way
+          ) && s.cmd.readout_sectors == model[set][way].sector_dirty &&
+              s.cmd.wb == MaxWbIdWidth'(s.wb_index),
+          $sformatf("%s: atomic readout command %p", name, s.cmd));
+      tracker_add(op.line, longint'($urandom_range(5, 60)));
+      removes_dirty++;
+    end else begin
+      expect_true(!s.cmd_valid, {name, ": command for a clean atomic line"});
+    end
+
+    // every sharer, the requester included, goes into a job of the line
+    wait_job = job;
+    if (sharers != '0 && job >= 0) begin
+      expect_job(name, 1'b0, job, op.line, 1'b0, sharers, 1'b0, 1'b0);
+      removes_shared++;
+    end else if (sharers != '0) begin
+      expect_true(s.evict_job_ok, {name, ": atomic job without an offer"});
+      expect_job(name, 1'b1, int'(s.job_index), op.line, 1'b0, sharers, 1'b0, 1'b0);
+      job_create(int'(s.job_index), op.line, set, 1'b0, 0, name);
+      wait_job = int'(s.job_index);
+      removes_shared++;
+    end else begin
+      expect_true(!s.job_valid, {name, ": job for an unshared atomic line"});
+    end
+    expect_true(
+        s.alloc.wait_own == (wait_job >= 0) &&
+                    (wait_job < 0 || int'(s.alloc.wait_own_job) == wait_job),
+        {name, ": atomic waits for the job of its line"});
+
+    if (way >= 0) begin
+      model[set][way] = '{
+          valid: 1'b0,
+          busy: 1'b0,
+          line: '0,
+          sector_valid: '0,
+          sector_dirty: '0,
+          sharers: '0,
+          inv_pending: 1'b0,
+          mode: ModeInclusive,
+          rrpv: 2'd0,
+          busy_cleared: cycle,
+          busy_marked: 0
+      };
+    end
+    index = int'(s.alloc_index);
+    m_valid[index] = 1'b1;
+    m_closed[index] = 1'b1;
+    m_atomic[index] = 1'b1;
+    m_new[index] = 1'b0;
+    m_line[index] = op.line;
+    m_set[index] = set;
+    m_fill_time[index] = cycle + $urandom_range(4, 40);
+    m_wait_victim[index] = 1'b0;
+    m_wait_own[index] = s.alloc.wait_own;
+    m_wait_own_job[index] = int'(s.alloc.wait_own_job);
+    m_targets[index].delete();
+    m_count[index] = 0;
+    removes_seen++;
   endtask
 
   function automatic bit alloc_index_matches();
@@ -1589,6 +1776,15 @@ module tb_tagpipe;
         start_fill(i);
       end
     end
+
+    // the mshr frees an atomic entry once memory has answered, with no pass through the pipeline
+    for (int i = 0; i < Cfg.Mshrs; i++) begin
+      if (m_valid[i] && m_atomic[i] && m_fill_time[i] <= cycle && !m_wait_own[i]) begin
+        m_valid[i]  = 1'b0;
+        m_atomic[i] = 1'b0;
+        m_count[i]  = 0;
+      end
+    end
   endtask
 
   // inputs for the next cycle
@@ -1617,6 +1813,7 @@ module tb_tagpipe;
     wb_index <= WbIdWidth'($urandom);
     tracker_ok <= tracker_free() >= 2 && (calm || $urandom_range(7) != 0);
     tracker_index <= TrackerIdWidth'($urandom);
+    system_ok <= calm || $urandom_range(7) != 0;
     cmd_almost_full <= $urandom_range(7) == 0;
     low_budget <= !calm && $urandom_range(1);
     // only replays that wait for an mshr-side resource hold back new allocations
@@ -1757,6 +1954,10 @@ module tb_tagpipe;
     s.evict_job_ok = evict_job_ok;
     s.held_index = held_index;
     s.read_hold_ok = read_hold_ok;
+    s.system_ok = system_ok;
+    s.tracker_index = tracker_index;
+    s.through_valid = through_valid;
+    s.through = through;
   endtask
 
   task automatic cycle_once();
@@ -2567,6 +2768,14 @@ module tb_tagpipe;
         fills_kept > 0 && fills_dropped > 0 && jobdone_cleared > 0 && jobdone_kept > 0 &&
                     atomics_seen > 0 && tracked_descriptors > 0 && hinted_descriptors > 0,
         "a victim fill, job-done or fill-done case was never reached");
+    expect_true(
+        throughs_seen > 0 && fetches_seen > 0 && waited_hits > 0 && removes_seen > 0 &&
+            removes_dirty > 0 && removes_shared > 0,
+        "a system-scope case was never reached");
+    $display("tagpipe: %0d write-throughs, %0d fetches, %0d hits after a fill wait", throughs_seen,
+             fetches_seen, waited_hits);
+    $display("tagpipe: %0d system-scope atomics, %0d with dirty sectors, %0d with sharers",
+             removes_seen, removes_dirty, removes_shared);
     $display("tagpipe: %0d requests, %0d hits, %0d allocations, %0d dirty evictions, %0d appends",
              issued, hits_seen, allocs_seen, evictions_seen, appends_seen);
     $display("tagpipe: %0d replays, %0d failed fills, %0d atomics", replays_seen, fill_errors_seen,

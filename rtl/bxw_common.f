@@ -14,6 +14,7 @@ bxw_mshr_free_list.sv
 bxw_mshr_targets.sv
 bxw_mshr_tracker.sv
 bxw_mshr_wb_buffer.sv
+bxw_mshr_system.sv
 bxw_mshr.sv
 bxw_atomic_fadd.sv
 bxw_atomic.sv

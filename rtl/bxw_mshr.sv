@@ -3,6 +3,7 @@ module bxw_mshr
 #(
     parameter cfg_t Cfg = CfgDefault,
     parameter type req_t = bxw_pkg::req_t,
+    parameter type rsp_t = bxw_pkg::rsp_t,
     localparam int unsigned MshrIdWidth = mshr_id_width(Cfg),
     localparam int unsigned PoolIdWidth = $clog2(Cfg.PoolEntries),
     localparam int unsigned WbIdWidth = $clog2(Cfg.WbLines),
@@ -33,6 +34,7 @@ module bxw_mshr
     output logic [     WbIdWidth-1:0] wb_index_o,
     output logic                      tracker_ok_o,
     output logic [TrackerIdWidth-1:0] tracker_index_o,
+    output logic                      system_ok_o,
 
     // commands from t3
     input logic                           alloc_valid_i,
@@ -46,6 +48,8 @@ module bxw_mshr
     input logic         [MshrIdWidth-1:0] filldone_index_i,
     input logic                           free_valid_i,
     input logic         [MshrIdWidth-1:0] free_index_i,
+    input logic                           through_valid_i,
+    input through_t                       through_i,
 
     // invalidation jobs
     input logic                  job_done_valid_i,
@@ -100,6 +104,35 @@ module bxw_mshr
     input  logic                     b_valid_i,
     input  logic [   AxiIdWidth-1:0] b_id_i,
     input  logic [              1:0] b_resp_i,
+
+    // sector of a write-through
+    output logic                      aw_sector_o,
+    output logic [SectorIdxWidth-1:0] aw_sector_index_o,
+
+    // axi5 atomics
+    output logic                            amo_valid_o,
+    input  logic                            amo_ready_i,
+    output logic      [    MshrIdWidth-1:0] amo_id_o,
+    output logic      [      AddrWidth-1:0] amo_addr_o,
+    output amo_op_e                         amo_op_o,
+    output amo_size_e                       amo_size_o,
+    output logic      [AmoOperandWidth-1:0] amo_operand_o,
+    output logic      [AmoOperandWidth-1:0] amo_compare_o,
+    input  logic                            amo_done_valid_i,
+    input  logic      [    MshrIdWidth-1:0] amo_done_id_i,
+    input  logic      [AmoOperandWidth-1:0] amo_done_data_i,
+    input  logic                            amo_done_error_i,
+
+    // write-through acknowledges and atomic results
+    output logic                      rsp_valid_o,
+    input  logic                      rsp_ready_i,
+    output logic [     SmIdWidth-1:0] rsp_sm_o,
+    output rsp_t                      rsp_o,
+    output logic                      held_valid_o,
+    input  logic                      held_ready_i,
+    output logic [MaxHeldIdWidth-1:0] held_index_o,
+    output logic [     SmIdWidth-1:0] held_sm_o,
+    output rsp_t                      held_rsp_o,
 
     output logic [LineAddrWidth-1:0] error_line_o,
     output events_t events_o
@@ -253,7 +286,27 @@ module bxw_mshr
   logic                             tracker_freed;
   logic                             tracker_error;
   logic                             victim_write;
+  logic                             readout_owned;
   logic                             wb_write_ready;
+
+  // system scope
+  logic                             release_valid;
+  logic      [     MshrIdWidth-1:0] release_index;
+  logic                             system_free_valid;
+  logic      [     MshrIdWidth-1:0] system_free_index;
+  logic      [           Mshrs-1:0] atomic_q;
+  logic      [           Mshrs-1:0] entry_ready;
+  logic      [     Cfg.WbLines-1:0] wb_through_q;
+  logic                             take_write;
+  logic      [       WbIdWidth-1:0] take_wb;
+  logic      [  TrackerIdWidth-1:0] take_tracker;
+  logic      [   LineAddrWidth-1:0] take_line;
+  logic      [   LineAddrWidth-1:0] atomic_line;
+  logic                             atomic_line_match;
+  logic                             through_b_valid;
+  logic                             ack_release_valid;
+  logic      [  TrackerIdWidth-1:0] ack_release_index;
+  logic                             ack_release_ok;
 
   logic                             mshr_freed_q;
   logic                             fill_error_q;
@@ -264,6 +317,11 @@ module bxw_mshr
   assign append_index  = append_i.mshr[MshrIdWidth-1:0];
   assign readout_owner = wb_owner_q[readout_done_wb_i[WbIdWidth-1:0]];
   assign victim_write  = alloc_valid_i && alloc_i.victim_dirty;
+  assign readout_owned = readout_done_valid_i && !wb_through_q[readout_done_wb_i[WbIdWidth-1:0]];
+
+  // an entry is freed by t3, or by the system unit once its atomic is answered
+  assign release_valid = free_valid_i || system_free_valid;
+  assign release_index = free_valid_i ? free_index_i : system_free_index;
 
   // mshr free list
   bxw_mshr_free_list #(
@@ -273,8 +331,8 @@ module bxw_mshr
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .take_i         (alloc_valid_i),
-      .release_i      (free_valid_i),
-      .release_index_i(free_index_i),
+      .release_i      (release_valid),
+      .release_index_i(release_index),
       .ok_o           (alloc_ok_o),
       .index_o        (alloc_index_o),
       .offered_o      (alloc_offered),
@@ -310,8 +368,8 @@ module bxw_mshr
 
     assign alloc_here   = alloc_valid_i && alloc_index_o == MshrIdWidth'(i);
     assign append_here  = append_valid_i && append_index == MshrIdWidth'(i);
-    assign free_here    = free_valid_i && free_index_i == MshrIdWidth'(i);
-    assign readout_here = readout_done_valid_i && readout_owner == MshrIdWidth'(i);
+    assign free_here    = release_valid && release_index == MshrIdWidth'(i);
+    assign readout_here = readout_owned && readout_owner == MshrIdWidth'(i);
     assign pick_here    = pick_valid && pick_index == MshrIdWidth'(i);
     assign resolve_here = p2_valid_q && p2_index_q == MshrIdWidth'(i);
     assign issue_here   = ar_push && p2_index_q == MshrIdWidth'(i);
@@ -338,16 +396,16 @@ module bxw_mshr
       end else if (alloc_here) begin
         valid_q[i]        <= 1'b1;
         victim_ready_q[i] <= !alloc_i.victim_dirty;
-        issued_q[i]       <= 1'b0;
+        issued_q[i]       <= alloc_i.system_atomic;
         checking_q[i]     <= 1'b0;
-        closed_q[i]       <= 1'b0;
+        closed_q[i]       <= alloc_i.system_atomic;
         error_q[i]        <= 1'b0;
         victim_wait_q[i]  <= alloc_victim_wait;
         own_wait_q[i]     <= alloc_own_wait;
         drain_wait_q[i]   <= 1'b1;
         drain_cover_q[i]  <= 1'b0;
         beat_q[i]         <= '0;
-        count_q[i]        <= TargetCountWidth'(1);
+        count_q[i]        <= alloc_i.targetless ? '0 : TargetCountWidth'(1);
       end else begin
         if (free_here) begin
           valid_q[i] <= 1'b0;
@@ -410,6 +468,27 @@ module bxw_mshr
   always_ff @(posedge clk_i) begin
     if (victim_write) begin
       wb_owner_q[alloc_i.wb[WbIdWidth-1:0]] <= alloc_index_o;
+    end
+  end
+
+  // system-scope atomics are never picked for a read, and a write-through entry has no owner
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_system_entry
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        atomic_q[i] <= 1'b0;
+      end else if (alloc_valid_i && alloc_index_o == MshrIdWidth'(i)) begin
+        atomic_q[i] <= alloc_i.system_atomic;
+      end
+    end
+
+    assign entry_ready[i] = valid_q[i] && victim_ready_q[i] && !victim_wait_q[i] && !own_wait_q[i];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_through_q <= '0;
+    end else if (take_write) begin
+      wb_through_q[take_wb] <= through_valid_i;
     end
   end
 
@@ -592,7 +671,7 @@ module bxw_mshr
   assign fill_o.data      = {BeatsPerSector{stage_data_q}};
 
   // target records and the injection engine
-  assign write_valid      = alloc_valid_i || append_valid_i;
+  assign write_valid      = (alloc_valid_i && !alloc_i.targetless) || append_valid_i;
   assign write_index      = alloc_valid_i ? alloc_index_o : append_index;
   assign write_lane       = alloc_valid_i ? '0 : TargetIdWidth'(count_q[append_index]);
   assign write_store_data = alloc_valid_i ? alloc_i.store_data : append_i.store_data;
@@ -633,16 +712,25 @@ module bxw_mshr
   );
 
 
-  // write-back buffer and write tracker
+  // write-back buffer and write tracker, taken by a dirty victim or a write-through
+  assign take_write = victim_write || through_valid_i;
+  assign take_wb = through_valid_i ? through_i.wb[WbIdWidth-1:0] : alloc_i.wb[WbIdWidth-1:0];
+  assign take_tracker = through_valid_i ? through_i.tracker[TrackerIdWidth-1:0] :
+                                                 alloc_i.tracker[TrackerIdWidth-1:0];
+  assign take_line = through_valid_i ? through_i.line : alloc_i.victim_line;
+
   bxw_mshr_wb_buffer #(
       .Cfg(Cfg)
   ) u_wb (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .alloc_valid_i       (victim_write),
-      .alloc_wb_i          (alloc_i.wb[WbIdWidth-1:0]),
-      .alloc_tracker_i     (alloc_i.tracker[TrackerIdWidth-1:0]),
-      .alloc_line_i        (alloc_i.victim_line),
+      .alloc_valid_i       (take_write),
+      .alloc_wb_i          (take_wb),
+      .alloc_tracker_i     (take_tracker),
+      .alloc_line_i        (take_line),
+      .alloc_through_i     (through_valid_i),
+      .alloc_sector_i      (through_i.sector),
+      .alloc_strobe_i      (through_i.strobe),
       .wb_write_valid_i    (wb_write_valid_i && running_q),
       .wb_write_i          (wb_write_i),
       .wb_write_ready_o    (wb_write_ready),
@@ -657,6 +745,8 @@ module bxw_mshr
       .aw_ready_i          (aw_ready_i),
       .aw_id_o             (aw_id_o),
       .aw_line_o           (aw_line_o),
+      .aw_sector_o         (aw_sector_o),
+      .aw_sector_index_o   (aw_sector_index_o),
       .w_valid_o           (w_valid_o),
       .w_ready_i           (w_ready_i),
       .w_data_o            (w_data_o),
@@ -677,9 +767,10 @@ module bxw_mshr
   ) u_tracker (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .alloc_valid_i(victim_write),
-      .alloc_index_i(alloc_i.tracker[TrackerIdWidth-1:0]),
-      .alloc_line_i (alloc_i.victim_line),
+      .alloc_valid_i(take_write),
+      .alloc_index_i(take_tracker),
+      .alloc_line_i (take_line),
+      .through_i    (through_valid_i),
       .issue_valid_i(issue_valid),
       .issue_index_i(issue_tracker),
       .b_valid_i    (b_valid_i),
@@ -689,6 +780,12 @@ module bxw_mshr
       .read_match_o (tracker_read_match),
       .cam_line_i   (cam_line_i),
       .cam_hit_o    (tracker_cam_hit_o),
+      .atomic_line_i(atomic_line),
+      .atomic_hit_o (atomic_line_match),
+      .settled_o    (through_b_valid),
+      .free_i       (ack_release_valid),
+      .free_index_i (ack_release_index),
+      .free_ok_o    (ack_release_ok),
       .write_line_i (check_line),
       .write_index_i(check_tracker),
       .write_match_o(check_blocked),
@@ -701,6 +798,54 @@ module bxw_mshr
   );
 
 
+  // write-through acknowledges and system-scope atomics
+  bxw_mshr_system #(
+      .Cfg  (Cfg),
+      .rsp_t(rsp_t)
+  ) u_system (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid_i),
+      .alloc_index_i    (alloc_index_o),
+      .alloc_i          (alloc_i),
+      .system_ok_o      (system_ok_o),
+      .entry_ready_i    (entry_ready),
+      .check_line_o     (atomic_line),
+      .check_hit_i      (atomic_line_match),
+      .amo_valid_o      (amo_valid_o),
+      .amo_ready_i      (amo_ready_i),
+      .amo_id_o         (amo_id_o),
+      .amo_addr_o       (amo_addr_o),
+      .amo_op_o         (amo_op_o),
+      .amo_size_o       (amo_size_o),
+      .amo_operand_o    (amo_operand_o),
+      .amo_compare_o    (amo_compare_o),
+      .amo_done_valid_i (amo_done_valid_i),
+      .amo_done_id_i    (amo_done_id_i),
+      .amo_done_data_i  (amo_done_data_i),
+      .amo_done_error_i (amo_done_error_i),
+      .free_valid_o     (system_free_valid),
+      .free_index_o     (system_free_index),
+      .free_ok_i        (!free_valid_i),
+      .through_valid_i  (through_valid_i),
+      .through_i        (through_i),
+      .through_b_valid_i(through_b_valid),
+      .through_b_index_i(b_id_i[TrackerIdWidth-1:0]),
+      .through_b_error_i(b_resp_i >= 2'b10),
+      .release_valid_o  (ack_release_valid),
+      .release_index_o  (ack_release_index),
+      .release_ok_i     (ack_release_ok),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_ready_i      (rsp_ready_i),
+      .rsp_sm_o         (rsp_sm_o),
+      .rsp_o            (rsp_o),
+      .held_valid_o     (held_valid_o),
+      .held_ready_i     (held_ready_i),
+      .held_index_o     (held_index_o),
+      .held_sm_o        (held_sm_o),
+      .held_rsp_o       (held_rsp_o)
+  );
+
   // unblock and event pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -709,7 +854,7 @@ module bxw_mshr
       fill_error_q <= 1'b0;
     end else begin
       running_q    <= 1'b1;
-      mshr_freed_q <= free_valid_i;
+      mshr_freed_q <= release_valid;
       fill_error_q <= close_valid && error_q[stage_index_q];
     end
   end
@@ -752,14 +897,24 @@ module bxw_mshr
       !closed_q[append_index] && count_q[append_index] < TargetCountWidth'(Cfg.Targets));
   a_free_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_i |-> valid_q[free_index_i] &&
-      closed_q[free_index_i]);
+      release_valid |-> valid_q[release_index] &&
+      closed_q[release_index]);
+  a_free_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_valid_i |-> !atomic_q[free_index_i]) and
+      (system_free_valid |-> atomic_q[system_free_index]));
+  a_through_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      through_valid_i |-> !alloc_valid_i && !append_valid_i &&
+      through_i.wb == MaxWbIdWidth'(wb_index_o) &&
+      through_i.tracker == MaxTrackerIdWidth'(tracker_index_o) && wb_offered && tracker_offered);
   a_filldone_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       filldone_valid_i |-> valid_q[filldone_index_i] && closed_q[filldone_index_i]);
   a_readout_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      readout_done_valid_i |-> valid_q[readout_owner] && !victim_ready_q[readout_owner] &&
+      readout_done_valid_i && !wb_through_q[readout_done_wb_i[WbIdWidth-1:0]] |->
+      valid_q[readout_owner] && !victim_ready_q[readout_owner] &&
       MaxWbIdWidth'(readout_done_wb_i[WbIdWidth-1:0]) == readout_done_wb_i);
   a_cam_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cam_match));
@@ -804,7 +959,7 @@ module bxw_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_cover_q != '0 |-> drain_active_q);
   a_wait_before_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((victim_wait_q | own_wait_q) & (~valid_q | issued_q | checking_q)) == '0);
+      ((victim_wait_q | own_wait_q) & (~valid_q | (issued_q & ~atomic_q) | checking_q)) == '0);
 
   // previous cycle kept in plain registers, because the checks below sit in a generate loop
   logic [     Mshrs-1:0] victim_wait_past_q;

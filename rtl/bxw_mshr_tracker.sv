@@ -13,6 +13,7 @@ module bxw_mshr_tracker
     input logic                      alloc_valid_i,
     input logic [TrackerIdWidth-1:0] alloc_index_i,
     input logic [ LineAddrWidth-1:0] alloc_line_i,
+    input logic                      through_i,
 
     // write address sent by the drain
     input logic                      issue_valid_i,
@@ -31,6 +32,16 @@ module bxw_mshr_tracker
     input  logic [LineAddrWidth-1:0] cam_line_i,
     output logic                     cam_hit_o,
 
+    // line held by any entry, for the atomic issue check
+    input  logic [LineAddrWidth-1:0] atomic_line_i,
+    output logic                     atomic_hit_o,
+
+    // write-throughs keep their entry from the b response until the acknowledge is sent
+    output logic                      settled_o,
+    input  logic                      free_i,
+    input  logic [TrackerIdWidth-1:0] free_index_i,
+    output logic                      free_ok_o,
+
     // line written by another entry awaiting its response, for the drain
     input  logic [ LineAddrWidth-1:0] write_line_i,
     input  logic [TrackerIdWidth-1:0] write_index_i,
@@ -46,7 +57,14 @@ module bxw_mshr_tracker
 
   logic [      Trackers-1:0] valid_q;
   logic [      Trackers-1:0] in_flight_q;
-  logic [ LineAddrWidth-1:0] line_q      [Trackers];
+  logic [      Trackers-1:0] through_q;
+  logic [      Trackers-1:0] settled_q;
+  logic [      Trackers-1:0] atomic_hit;
+  logic                      b_through;
+  logic                      b_release;
+  logic                      release_valid;
+  logic [TrackerIdWidth-1:0] release_index;
+  logic [ LineAddrWidth-1:0] line_q        [Trackers];
   logic [    CountWidth-1:0] free_count;
 
   logic [TrackerIdWidth-1:0] b_index;
@@ -56,15 +74,25 @@ module bxw_mshr_tracker
 
   assign b_index = b_id_i[TrackerIdWidth-1:0];
 
+  // a plain write frees its entry at b, a write-through when its acknowledge has been sent
+  assign b_through = through_q[b_index];
+  assign b_release = b_valid_i && !b_through;
+  assign free_ok_o = !b_release;
+  assign release_valid = b_release || free_i;
+  assign release_index = b_release ? b_index : free_index_i;
+  assign settled_o = b_valid_i && b_through;
+
   // entries
   for (genvar i = 0; i < Trackers; i++) begin : gen_entry
     logic alloc_here;
     logic issue_here;
     logic b_here;
+    logic release_here;
 
-    assign alloc_here = alloc_valid_i && alloc_index_i == TrackerIdWidth'(i);
-    assign issue_here = issue_valid_i && issue_index_i == TrackerIdWidth'(i);
-    assign b_here     = b_valid_i && b_index == TrackerIdWidth'(i);
+    assign alloc_here   = alloc_valid_i && alloc_index_i == TrackerIdWidth'(i);
+    assign issue_here   = issue_valid_i && issue_index_i == TrackerIdWidth'(i);
+    assign b_here       = b_valid_i && b_index == TrackerIdWidth'(i);
+    assign release_here = release_valid && release_index == TrackerIdWidth'(i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -74,10 +102,24 @@ module bxw_mshr_tracker
         valid_q[i]     <= 1'b1;
         in_flight_q[i] <= 1'b0;
       end else if (b_here) begin
-        valid_q[i]     <= 1'b0;
+        valid_q[i]     <= b_through;
         in_flight_q[i] <= 1'b0;
       end else if (issue_here) begin
         in_flight_q[i] <= 1'b1;
+      end else if (release_here) begin
+        valid_q[i] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        through_q[i] <= 1'b0;
+        settled_q[i] <= 1'b0;
+      end else if (alloc_here) begin
+        through_q[i] <= through_i;
+        settled_q[i] <= 1'b0;
+      end else if (b_here) begin
+        settled_q[i] <= 1'b1;
       end
     end
 
@@ -87,14 +129,16 @@ module bxw_mshr_tracker
       end
     end
 
-    assign read_hit[i] = valid_q[i] && line_q[i] == read_line_i;
-    assign cam_hit[i] = valid_q[i] && line_q[i] == cam_line_i;
+    assign read_hit[i] = valid_q[i] && !settled_q[i] && line_q[i] == read_line_i;
+    assign cam_hit[i] = valid_q[i] && !settled_q[i] && line_q[i] == cam_line_i;
+    assign atomic_hit[i] = valid_q[i] && !settled_q[i] && line_q[i] == atomic_line_i;
     assign write_hit[i] = in_flight_q[i] && line_q[i] == write_line_i &&
         write_index_i != TrackerIdWidth'(i);
   end
 
   assign read_match_o  = |read_hit;
   assign cam_hit_o     = |cam_hit;
+  assign atomic_hit_o  = |atomic_hit;
   assign write_match_o = |write_hit;
 
   bxw_mshr_free_list #(
@@ -104,8 +148,8 @@ module bxw_mshr_tracker
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .take_i         (alloc_valid_i),
-      .release_i      (b_valid_i),
-      .release_index_i(b_index),
+      .release_i      (release_valid),
+      .release_index_i(release_index),
       .ok_o           (ok_o),
       .index_o        (index_o),
       .offered_o      (offered_o),
@@ -117,8 +161,8 @@ module bxw_mshr_tracker
       freed_o <= 1'b0;
       error_o <= 1'b0;
     end else begin
-      freed_o <= b_valid_i;
-      error_o <= b_valid_i && b_resp_i >= 2'b10;
+      freed_o <= release_valid;
+      error_o <= b_release && b_resp_i >= 2'b10;
     end
   end
 
@@ -139,6 +183,10 @@ module bxw_mshr_tracker
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_valid_i |-> AxiIdWidth'(b_index) == b_id_i && valid_q[b_index] && in_flight_q[b_index]);
+  a_release_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_i |-> free_ok_o && valid_q[free_index_i] && through_q[free_index_i] &&
+      settled_q[free_index_i]);
   a_b_not_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i && alloc_valid_i |-> b_index != alloc_index_i);
   a_count_conserved :

@@ -17,6 +17,9 @@ module bxw_mshr_wb_buffer
     input logic [     WbIdWidth-1:0] alloc_wb_i,
     input logic [TrackerIdWidth-1:0] alloc_tracker_i,
     input logic [ LineAddrWidth-1:0] alloc_line_i,
+    input logic                      alloc_through_i,
+    input logic [SectorIdxWidth-1:0] alloc_sector_i,
+    input logic [   SectorBytes-1:0] alloc_strobe_i,
 
     // victim readout
     input  logic                      wb_write_valid_i,
@@ -33,15 +36,17 @@ module bxw_mshr_wb_buffer
     output logic [TrackerIdWidth-1:0] issue_tracker_o,
 
     // axi write address and data
-    output logic                     aw_valid_o,
-    input  logic                     aw_ready_i,
-    output logic [   AxiIdWidth-1:0] aw_id_o,
-    output logic [LineAddrWidth-1:0] aw_line_o,
-    output logic                     w_valid_o,
-    input  logic                     w_ready_i,
-    output logic [ AxiDataWidth-1:0] w_data_o,
-    output logic [ AxiStrbWidth-1:0] w_strb_o,
-    output logic                     w_last_o,
+    output logic                      aw_valid_o,
+    input  logic                      aw_ready_i,
+    output logic [    AxiIdWidth-1:0] aw_id_o,
+    output logic [ LineAddrWidth-1:0] aw_line_o,
+    output logic                      aw_sector_o,
+    output logic [SectorIdxWidth-1:0] aw_sector_index_o,
+    output logic                      w_valid_o,
+    input  logic                      w_ready_i,
+    output logic [  AxiDataWidth-1:0] w_data_o,
+    output logic [  AxiStrbWidth-1:0] w_strb_o,
+    output logic                      w_last_o,
 
     output logic                 ok_o,
     output logic [WbIdWidth-1:0] index_o,
@@ -59,13 +64,15 @@ module bxw_mshr_wb_buffer
   typedef struct packed {
     logic [TrackerIdWidth-1:0] tracker;
     logic [LineAddrWidth-1:0]  line;
+    logic                      sector;
+    logic [SectorIdxWidth-1:0] sector_index;
   } aw_entry_t;
 
   typedef struct packed {
-    logic [WbIdWidth-1:0]  wb;
-    logic                  dirty;
-    logic                  last;
-    logic [SectorBits-1:0] data;
+    logic [WbIdWidth-1:0]   wb;
+    logic [SectorBytes-1:0] strobe;
+    logic                   last;
+    logic [SectorBits-1:0]  data;
   } w_entry_t;
 
   // entry table
@@ -73,6 +80,9 @@ module bxw_mshr_wb_buffer
   logic      [      LineAddrWidth-1:0] line_q            [WbLines];
   logic      [            Sectors-1:0] dirty_q           [WbLines];
   logic      [            WbLines-1:0] pending_q;
+  logic      [            WbLines-1:0] through_q;
+  logic      [     SectorIdxWidth-1:0] sector_q          [WbLines];
+  logic      [        SectorBytes-1:0] strobe_q          [WbLines];
   logic      [         CountWidth-1:0] free_count;
 
   // drain queue and check
@@ -93,6 +103,7 @@ module bxw_mshr_wb_buffer
   logic                                drain_final;
   logic                                read_valid_q;
   logic                                read_dirty_q;
+  logic      [        SectorBytes-1:0] read_strobe_q;
   logic                                read_last_q;
   logic      [          WbIdWidth-1:0] read_wb_q;
   logic      [     SectorIdxWidth-1:0] read_sector_q;
@@ -126,6 +137,8 @@ module bxw_mshr_wb_buffer
     if (alloc_valid_i) begin
       tracker_q[alloc_wb_i] <= alloc_tracker_i;
       line_q[alloc_wb_i]    <= alloc_line_i;
+      sector_q[alloc_wb_i]  <= alloc_sector_i;
+      strobe_q[alloc_wb_i]  <= alloc_strobe_i;
     end
   end
 
@@ -135,10 +148,12 @@ module bxw_mshr_wb_buffer
         dirty_q[w] <= '0;
       end
       pending_q <= '0;
+      through_q <= '0;
     end else begin
       if (alloc_valid_i) begin
         dirty_q[alloc_wb_i]   <= '0;
         pending_q[alloc_wb_i] <= 1'b1;
+        through_q[alloc_wb_i] <= alloc_through_i;
       end
       if (wb_write_valid_i && wb_write_ready_o) begin
         dirty_q[wb_write_i.wb[WbIdWidth-1:0]][wb_write_i.sector] <= 1'b1;
@@ -185,10 +200,11 @@ module bxw_mshr_wb_buffer
   assign issue_valid_o = start;
   assign issue_tracker_o = aw_push_entry.tracker;
 
-  // sector reads, one per cycle while w credits last
+  // sector reads, one per cycle while w credits last; a write-through reads its one sector
   assign drain_step = active_q && w_credit_q != '0;
   assign drain_dirty = dirty_q[drain_wb_q][drain_sector_q];
-  assign drain_final = drain_step && drain_sector_q == SectorIdxWidth'(Sectors - 1);
+  assign drain_final = drain_step &&
+      (through_q[drain_wb_q] || drain_sector_q == SectorIdxWidth'(Sectors - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,7 +221,7 @@ module bxw_mshr_wb_buffer
       if (start) begin
         active_q       <= 1'b1;
         drain_wb_q     <= queue_head;
-        drain_sector_q <= '0;
+        drain_sector_q <= through_q[queue_head] ? sector_q[queue_head] : '0;
       end else if (drain_final) begin
         active_q <= 1'b0;
       end else if (drain_step) begin
@@ -213,6 +229,7 @@ module bxw_mshr_wb_buffer
       end
       read_valid_q  <= drain_step;
       read_dirty_q  <= drain_dirty;
+      read_strobe_q <= through_q[drain_wb_q] ? strobe_q[drain_wb_q] : {SectorBytes{drain_dirty}};
       read_last_q   <= drain_final;
       read_wb_q     <= drain_wb_q;
       read_sector_q <= drain_sector_q;
@@ -249,11 +266,11 @@ module bxw_mshr_wb_buffer
   end
 
   // w beats
-  assign w_push             = read_valid_q;
-  assign w_push_entry.wb    = read_wb_q;
-  assign w_push_entry.dirty = read_dirty_q;
-  assign w_push_entry.last  = read_last_q;
-  assign w_push_entry.data  = read_dirty_q ? bank_rdata[read_sector_q] : '0;
+  assign w_push              = read_valid_q;
+  assign w_push_entry.wb     = read_wb_q;
+  assign w_push_entry.strobe = read_strobe_q;
+  assign w_push_entry.last   = read_last_q;
+  assign w_push_entry.data   = read_dirty_q ? bank_rdata[read_sector_q] : '0;
 
   bxw_fifo #(
       .T         (w_entry_t),
@@ -276,9 +293,11 @@ module bxw_mshr_wb_buffer
   if (BeatsPerSector > 1) begin : gen_halves
     assign half_last = half_q == HalfWidth'(BeatsPerSector - 1);
     assign w_data_o  = w_head.data[half_q*AxiDataWidth+:AxiDataWidth];
+    assign w_strb_o  = w_head.strobe[half_q*AxiStrbWidth+:AxiStrbWidth];
   end else begin : gen_whole
     assign half_last = 1'b1;
     assign w_data_o  = w_head.data[AxiDataWidth-1:0];
+    assign w_strb_o  = w_head.strobe[AxiStrbWidth-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,15 +308,16 @@ module bxw_mshr_wb_buffer
     end
   end
 
-  assign w_valid_o             = !w_empty;
-  assign w_strb_o              = {AxiStrbWidth{w_head.dirty}};
-  assign w_last_o              = w_head.last && half_last;
-  assign w_pop                 = w_valid_o && w_ready_i && half_last;
-  assign w_done                = w_pop && w_head.last;
+  assign w_valid_o                  = !w_empty;
+  assign w_last_o                   = w_head.last && half_last;
+  assign w_pop                      = w_valid_o && w_ready_i && half_last;
+  assign w_done                     = w_pop && w_head.last;
 
   // write addresses
-  assign aw_push_entry.tracker = tracker_q[queue_head];
-  assign aw_push_entry.line    = line_q[queue_head];
+  assign aw_push_entry.tracker      = tracker_q[queue_head];
+  assign aw_push_entry.line         = line_q[queue_head];
+  assign aw_push_entry.sector       = through_q[queue_head];
+  assign aw_push_entry.sector_index = sector_q[queue_head];
 
   bxw_fifo #(
       .T         (aw_entry_t),
@@ -319,6 +339,8 @@ module bxw_mshr_wb_buffer
   assign aw_valid_o = !aw_empty;
   assign aw_id_o    = AxiIdWidth'(aw_head.tracker);
   assign aw_line_o  = aw_head.line;
+  assign aw_sector_o = aw_head.sector;
+  assign aw_sector_index_o = aw_head.sector_index;
 
   // free list, an entry returns after its last w beat
   bxw_mshr_free_list #(
@@ -342,7 +364,7 @@ module bxw_mshr_wb_buffer
       writeback_o <= 1'b0;
     end else begin
       freed_o     <= w_done;
-      writeback_o <= aw_valid_o && aw_ready_i;
+      writeback_o <= aw_valid_o && aw_ready_i && !aw_head.sector;
     end
   end
 

@@ -5,5 +5,6 @@
 ../../../rtl/bxw_mshr_free_list.sv
 ../../../rtl/bxw_mshr_tracker.sv
 ../../../rtl/bxw_mshr_wb_buffer.sv
+../../../rtl/bxw_mshr_system.sv
 ../../../rtl/bxw_mshr_targets.sv
 ../../../rtl/bxw_mshr.sv

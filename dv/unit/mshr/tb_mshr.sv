@@ -22,7 +22,7 @@ module tb_mshr;
   localparam int unsigned ReadBound = 16;
   localparam int unsigned WaitCycles = 30;
   localparam int unsigned EventBound = 400;
-  localparam int unsigned DirectedChecks = 33;
+  localparam int unsigned DirectedChecks = 42;
   // a read after the store or atomic of its entry is injected only with at most this many such
   // reads injected since the last cycle in which target_hold_ok was high
   localparam int unsigned ReadsAhead = 1;
@@ -98,6 +98,32 @@ module tb_mshr;
   logic [1:0] b_resp;
   logic [LineAddrWidth-1:0] error_line;
   events_t events;
+  logic system_ok;
+  logic through_valid;
+  through_t through;
+  logic aw_sector;
+  logic [SectorIdxWidth-1:0] aw_sector_index;
+  logic amo_valid;
+  logic amo_ready;
+  logic [MshrIdWidth-1:0] amo_id;
+  logic [AddrWidth-1:0] amo_addr;
+  amo_op_e amo_op;
+  amo_size_e amo_size;
+  logic [AmoOperandWidth-1:0] amo_operand;
+  logic [AmoOperandWidth-1:0] amo_compare;
+  logic amo_done_valid;
+  logic [MshrIdWidth-1:0] amo_done_id;
+  logic [AmoOperandWidth-1:0] amo_done_data;
+  logic amo_done_error;
+  logic rsp_valid;
+  logic rsp_ready;
+  logic [SmIdWidth-1:0] rsp_sm;
+  rsp_t rsp;
+  logic held_valid;
+  logic held_ready;
+  logic [MaxHeldIdWidth-1:0] held_index;
+  logic [SmIdWidth-1:0] held_sm;
+  rsp_t held_rsp;
 
   bxw_mshr #(
       .Cfg(Cfg)
@@ -118,6 +144,7 @@ module tb_mshr;
       .wb_index_o          (wb_index),
       .tracker_ok_o        (tracker_ok),
       .tracker_index_o     (tracker_index),
+      .system_ok_o         (system_ok),
       .alloc_valid_i       (alloc_valid),
       .alloc_i             (alloc),
       .append_valid_i      (append_valid),
@@ -126,6 +153,8 @@ module tb_mshr;
       .filldone_index_i    (filldone_index),
       .free_valid_i        (free_valid),
       .free_index_i        (free_index),
+      .through_valid_i     (through_valid),
+      .through_i           (through),
       .job_done_valid_i    (job_done_valid),
       .job_done_index_i    (job_done_index),
       .target_hold_ok_i    (target_hold_ok),
@@ -158,6 +187,8 @@ module tb_mshr;
       .aw_ready_i          (aw_ready),
       .aw_id_o             (aw_id),
       .aw_line_o           (aw_line),
+      .aw_sector_o         (aw_sector),
+      .aw_sector_index_o   (aw_sector_index),
       .w_valid_o           (w_valid),
       .w_ready_i           (w_ready),
       .w_data_o            (w_data),
@@ -166,6 +197,27 @@ module tb_mshr;
       .b_valid_i           (b_valid),
       .b_id_i              (b_id),
       .b_resp_i            (b_resp),
+      .amo_valid_o         (amo_valid),
+      .amo_ready_i         (amo_ready),
+      .amo_id_o            (amo_id),
+      .amo_addr_o          (amo_addr),
+      .amo_op_o            (amo_op),
+      .amo_size_o          (amo_size),
+      .amo_operand_o       (amo_operand),
+      .amo_compare_o       (amo_compare),
+      .amo_done_valid_i    (amo_done_valid),
+      .amo_done_id_i       (amo_done_id),
+      .amo_done_data_i     (amo_done_data),
+      .amo_done_error_i    (amo_done_error),
+      .rsp_valid_o         (rsp_valid),
+      .rsp_ready_i         (rsp_ready),
+      .rsp_sm_o            (rsp_sm),
+      .rsp_o               (rsp),
+      .held_valid_o        (held_valid),
+      .held_ready_i        (held_ready),
+      .held_index_o        (held_index),
+      .held_sm_o           (held_sm),
+      .held_rsp_o          (held_rsp),
       .error_line_o        (error_line),
       .events_o            (events)
   );
@@ -182,7 +234,8 @@ module tb_mshr;
     EntryReading,
     EntryClosed,
     EntryReplaying,
-    EntryEnding
+    EntryEnding,
+    EntryAtomic
   } entry_phase_e;
 
   entry_phase_e                     phase           [          Mshrs];
@@ -292,6 +345,15 @@ module tb_mshr;
   int     stores_while_held;
   int     reads_overtaken;
   int     directed_checks;
+  int     throughs_checked;
+  int     through_beats_checked;
+  int     acks_checked;
+  int     held_acks_checked;
+  int     ack_errors_checked;
+  int     atomics_sent;
+  int     atomics_answered;
+  int     atomic_errors_checked;
+  int     targetless_allocs;
   int     drains_run;
   int     beats_before_drain;
   int     passes_while_busy;
@@ -302,6 +364,8 @@ module tb_mshr;
   typedef struct {
     bit                       valid;
     logic [LineAddrWidth-1:0] line;
+    bit                       targetless;
+    bit                       system_atomic;
     bit                       dirty;
     logic [LineAddrWidth-1:0] victim;
     req_kind_e                kind;
@@ -326,6 +390,44 @@ module tb_mshr;
   bit                                 forced_hold;
   bit                                 forced_inject_ready;
   bit                                 forced_busy;
+
+  // system scope: write-throughs and their acknowledges, and atomics sent on the amo port
+  typedef struct {
+    rsp_kind_e                  kind;
+    status_e                    status;
+    logic [SmIdWidth-1:0]       sm;
+    logic [ReqTagWidth-1:0]     tag;
+    bit                         hold;
+    logic [MaxHeldIdWidth-1:0]  held;
+    logic [AmoOperandWidth-1:0] data;
+    int                         index;
+  } answer_t;
+
+  typedef struct {
+    bit                       valid;
+    logic [LineAddrWidth-1:0] line;
+    int                       sector;
+    logic [SectorBytes-1:0]   strobe;
+    bit                       hold;
+  } through_request_t;
+
+  bit                                 wb_through            [ Cfg.WbLines];
+  int                                 wb_sector             [ Cfg.WbLines];
+  logic             [SectorBytes-1:0] wb_strobe             [ Cfg.WbLines];
+  bit                                 tracker_through       [Cfg.Trackers];
+  bit                                 tracker_issued        [Cfg.Trackers];
+  answer_t                            ack_of                [Cfg.Trackers];
+  answer_t                            answers               [           $];
+  bit                                 atomic_sent           [       Mshrs];
+  logic             [  AddrWidth-1:0] atomic_addr           [       Mshrs];
+  target_t                            atomic_target         [       Mshrs];
+  logic             [ SectorBits-1:0] atomic_data           [       Mshrs];
+  event_t                             amo_due               [           $];
+  int                                 atomics_open;
+  int                                 atomic_answered;
+  int                                 atomic_answered_cycle;
+  through_request_t                   forced_through;
+  bit                                 system_traffic;
   bit                                 drain_hold;
   bit                                 drain_release_one;
 
@@ -504,6 +606,9 @@ module tb_mshr;
     b_valid            = 1'b0;
     alloc              = '0;
     append             = '0;
+    through_valid      = 1'b0;
+    through            = '0;
+    amo_done_valid     = 1'b0;
     if (r_taken) r_valid = 1'b0;
     if (wb_write_taken) wb_write_valid = 1'b0;
     r_taken        = 1'b0;
@@ -528,7 +633,13 @@ module tb_mshr;
       ar_ready     = 1'b1;
       aw_ready     = 1'b1;
       w_ready      = 1'b1;
+      amo_ready    = 1'b1;
+      rsp_ready    = 1'b1;
+      held_ready   = 1'b1;
     end else begin
+      amo_ready    = $urandom_range(9) < 7;
+      rsp_ready    = $urandom_range(9) < 7;
+      held_ready   = $urandom_range(9) < 8;
       inject_ready = $urandom_range(9) < 8;
       fill_ready   = $urandom_range(9) < 8;
       ar_ready     = $urandom_range(9) < 7;
@@ -616,6 +727,13 @@ module tb_mshr;
     end else if (!acted && forced_append) begin
       if (directed_append_step(forced_append_index, forced_append_kind, forced_append_sm))
         forced_append = 1'b0;
+    end else if (!acted && forced_through.valid) begin
+      if (wb_ok && tracker_ok) begin
+        through_step(forced_through);
+        forced_through.valid = 1'b0;
+      end
+    end else if (!acted && traffic_on && system_traffic && $urandom_range(11) == 0) begin
+      try_through();
     end else if (!acted && traffic_on && $urandom_range(2) == 0) begin
       try_alloc();
     end else if (!acted && traffic_on) begin
@@ -633,17 +751,45 @@ module tb_mshr;
       clear_waits(done_now);
     end
 
-    // write responses
+    // write responses; a write-through is answered instead of raising a write-back error
     if (b_due.size() != 0 && b_due[0].time_due <= cycle) begin
       b_valid = 1'b1;
       b_id    = AxiIdWidth'(b_due[0].index);
       b_resp  = ($urandom_range(9) == 0) ? 2'b10 : 2'b00;
-      if (b_resp[1]) begin
+      if (tracker_through[b_due[0].index]) begin
+        answer_t ack;
+        ack = ack_of[b_due[0].index];
+        ack.status = b_resp[1] ? StatusBusError : StatusOk;
+        answers.push_back(ack);
+      end else if (b_resp[1]) begin
         writeback_errors_expected++;
         error_lines.push_back(tracker_line[b_due[0].index]);
       end
-      tracker_live[b_due[0].index] = 1'b0;
+      tracker_live[b_due[0].index]   = 1'b0;
+      tracker_issued[b_due[0].index] = 1'b0;
       void'(b_due.pop_front());
+    end
+
+    // atomic completions from the axi master, one per cycle
+    if (amo_due.size() != 0 && amo_due[0].time_due <= cycle) begin
+      answer_t result;
+      index = amo_due[0].index;
+      void'(amo_due.pop_front());
+      amo_done_valid = 1'b1;
+      amo_done_id = MshrIdWidth'(index);
+      amo_done_data = {$urandom(), $urandom()};
+      amo_done_error = $urandom_range(7) == 0;
+      result = '{
+          kind: RspAtomic,
+          status: amo_done_error ? StatusBusError : StatusOk,
+          sm: atomic_target[index].sm,
+          tag: atomic_target[index].tag,
+          hold: 1'b0,
+          held: '0,
+          data: amo_done_data,
+          index: index
+      };
+      answers.push_back(result);
     end
 
     // read beats, interleaved between open reads
@@ -682,6 +828,8 @@ module tb_mshr;
       fail($sformatf("offered entry %0d is live", index));
       return -1;
     end
+    // a system-scope store miss or atomic carries no target and takes no pool entry
+    if (request.targetless || request.system_atomic) with_data = 1'b0;
     if (with_data) begin
       if (pool_used[pool_index]) fail($sformatf("offered pool entry %0d is in use", pool_index));
       target.pool = MaxPoolIdWidth'(pool_index);
@@ -701,6 +849,8 @@ module tb_mshr;
     alloc.wait_victim_job = JobIdWidth'(request.victim_job);
     alloc.wait_own        = request.wait_own;
     alloc.wait_own_job    = JobIdWidth'(request.own_job);
+    alloc.targetless      = request.targetless || request.system_atomic;
+    alloc.system_atomic   = request.system_atomic;
 
     if (line_in_tracker(request.line)) reads_behind_writes++;
     phase[index]        = EntryWaiting;
@@ -721,6 +871,20 @@ module tb_mshr;
     own_wait[index]     = request.wait_own;
     own_job[index]      = request.own_job;
     had_wait[index]     = request.wait_victim || request.wait_own;
+    if (alloc.targetless) begin
+      targets[index].delete();
+      has_data[index].delete();
+      store_data[index].delete();
+      targetless_allocs++;
+    end
+    if (request.system_atomic) begin
+      phase[index]         = EntryAtomic;
+      atomic_sent[index]   = 1'b0;
+      atomic_target[index] = target;
+      atomic_data[index]   = alloc.data;
+      atomic_addr[index]   = {request.line, target.sector, target.offset};
+      atomics_open++;
+    end
     if (request.wait_victim) waits_set++;
     if (request.wait_own) waits_set++;
     if (request.wait_victim && request.victim_job == done_now) waits_cleared_at_alloc++;
@@ -752,6 +916,8 @@ module tb_mshr;
           readout_sector.push_back(s);
         end
       end
+      wb_through[wb] = 1'b0;
+      tracker_through[tracker] = 1'b0;
     end
     return index;
   endfunction
@@ -781,18 +947,145 @@ module tb_mshr;
       request.wait_own = request.own_job >= 0;
     end
     target = random_target(1'b0, pool_ok, with_data);
+    if (system_traffic && $urandom_range(9) == 0) request.targetless = 1'b1;
+    if (system_traffic && system_ok && atomics_open == 0 && $urandom_range(7) == 0) begin
+      request.system_atomic = 1'b1;
+      request.wait_victim   = 1'b0;
+      request.victim        = request.line;
+      request.dirty         = wb_ok && tracker_ok && $urandom_range(1) == 0;
+      target                = atomic_request_target();
+    end
     void'(start_alloc(request, target, with_data));
   endtask
+
+  // a system-scope atomic: aligned, an operation with an axi5 form
+  function automatic target_t atomic_request_target();
+    target_t target;
+    bit with_data;
+    target = random_target(1'b0, 1'b1, with_data);
+    target.kind = ReqAtomic;
+    target.scope = ScopeSystem;
+    target.amo_op = amo_op_e'($urandom_range(9));
+    target.offset = target.amo_size == AmoSize64 ? ByteIdxWidth'($urandom_range(3) * 8) :
+        ByteIdxWidth'($urandom_range(7) * 4);
+    return target;
+  endfunction
+
+  // write-through of one sector, taking a write-back entry and a tracker as t3 does
+  function automatic void through_step(through_request_t request);
+    int wb;
+    int tracker;
+    answer_t ack;
+    wb = int'(wb_index);
+    tracker = int'(tracker_index);
+    if (wb_used[wb]) fail($sformatf("offered write-back entry %0d is in use", wb));
+    if (tracker_live[tracker]) fail($sformatf("offered tracker %0d is live", tracker));
+    through_valid               = 1'b1;
+    through                     = '0;
+    through.line                = request.line;
+    through.sector              = SectorIdxWidth'(request.sector);
+    through.strobe              = request.strobe;
+    through.wb                  = MaxWbIdWidth'(wb);
+    through.tracker             = MaxTrackerIdWidth'(tracker);
+    through.sm                  = SmIdWidth'($urandom_range(Cfg.NumSm - 1));
+    through.tag                 = ReqTagWidth'($urandom());
+    through.hold                = request.hold;
+    through.held                = MaxHeldIdWidth'($urandom_range(Cfg.HeldResps - 1));
+    wb_used[wb]                 = 1'b1;
+    wb_tracker[wb]              = tracker;
+    wb_line[wb]                 = request.line;
+    wb_dirty[wb]                = Sectors'(1) << request.sector;
+    wb_written[wb]              = '0;
+    wb_owner[wb]                = -1;
+    wb_through[wb]              = 1'b1;
+    wb_sector[wb]               = request.sector;
+    wb_strobe[wb]               = request.strobe;
+    wb_data[wb][request.sector] = random_sector();
+    readout_queue.push_back(wb);
+    readout_sector.push_back(request.sector);
+    tracker_live[tracker] = 1'b1;
+    tracker_line[tracker] = request.line;
+    tracker_through[tracker] = 1'b1;
+    ack = '{
+        kind: RspWriteAck,
+        status: StatusOk,
+        sm: through.sm,
+        tag: through.tag,
+        hold: request.hold,
+        held: through.held,
+        data: '0,
+        index: tracker
+    };
+    ack_of[tracker] = ack;
+  endfunction
+
+  task automatic try_through();
+    through_request_t request;
+    if (!wb_ok || !tracker_ok) return;
+    request.valid = 1'b1;
+    request.line  = pick_line();
+    if (line_in_mshr(request.line)) return;
+    request.sector = $urandom_range(Sectors - 1);
+    case ($urandom_range(
+        2
+    ))
+      0: request.strobe = '1;
+      1: request.strobe = '0;
+      default: request.strobe = SectorBytes'({$urandom()});
+    endcase
+    request.hold = $urandom_range(1);
+    through_step(request);
+  endtask
+
+  // a response of the system unit, matched to the expected one with its sm and tag
+  function automatic void match_answer(bit on_held, logic [SmIdWidth-1:0] sm, rsp_t response,
+                                       logic [MaxHeldIdWidth-1:0] held);
+    for (int k = 0; k < answers.size(); k++) begin
+      answer_t expected;
+      expected = answers[k];
+      if (expected.sm != sm || expected.tag != response.tag || expected.kind != response.kind)
+        continue;
+      if (response.status != expected.status || on_held != expected.hold ||
+          (on_held && held != expected.held))
+        fail($sformatf(
+             "answer to sm %0d tag %0h: status %0d held %0b",
+             sm,
+             response.tag,
+             response.status,
+             on_held
+             ));
+      if (expected.kind == RspAtomic && expected.status == StatusOk &&
+          response.data != SectorBits'(expected.data))
+        fail($sformatf("atomic result to sm %0d tag %0h", sm, response.tag));
+      if (response.tracked || response.hint) fail("system answer tracked or hinted");
+      if (expected.kind == RspAtomic) begin
+        atomics_answered++;
+        if (expected.status != StatusOk) atomic_errors_checked++;
+        atomic_answered = expected.index;
+        atomic_answered_cycle = cycle;
+      end else begin
+        acks_checked++;
+        if (on_held) held_acks_checked++;
+        if (expected.status != StatusOk) ack_errors_checked++;
+      end
+      answers.delete(k);
+      return;
+    end
+    fail($sformatf("unexpected answer to sm %0d tag %0h kind %0d", sm, response.tag, response.kind
+         ));
+  endfunction
 
   function automatic int directed_alloc_step(alloc_request_t request);
     target_t target;
     bit with_data;
     if (!alloc_ok || (request.kind != ReqRead && !pool_ok) || (request.dirty && !(wb_ok && tracker_ok)))
       return -1;
+    if (request.system_atomic && !system_ok) return -1;
     target      = random_target(1'b0, 1'b1, with_data);
     target.kind = request.kind;
     if (request.sm >= 0) target.sm = SmIdWidth'(request.sm);
     with_data = request.kind != ReqRead;
+    if (request.system_atomic) target = atomic_request_target();
     return start_alloc(request, target, with_data);
   endfunction
 
@@ -1040,7 +1333,7 @@ module tb_mshr;
       void'(readout_sector.pop_front());
       if (wb_written[index] == wb_dirty[index]) begin
         readout_pending.push_back(index);
-        readout_sent[wb_owner[index]] = 1'b1;
+        if (wb_owner[index] >= 0) readout_sent[wb_owner[index]] = 1'b1;
         drain_order.push_back(index);
         w_order.push_back(index);
       end
@@ -1052,11 +1345,23 @@ module tb_mshr;
         fail("write address with no drain expected");
       end else begin
         index = drain_order.pop_front();
-        if (int'(aw_id) != wb_tracker[index] || aw_line != wb_line[index])
+        if (int'(aw_id) != wb_tracker[index] || aw_line != wb_line[index] ||
+            aw_sector != wb_through[index] ||
+            (wb_through[index] && int'(aw_sector_index) != wb_sector[index]))
           fail($sformatf("write address of entry %0d", index));
+        // one write per line on axi, in the order the writes were made
+        for (int t = 0; t < Cfg.Trackers; t++) begin
+          if (tracker_issued[t] && tracker_line[t] == aw_line)
+            fail($sformatf("write of entry %0d while tracker %0d of its line awaits b", index, t));
+        end
+        tracker_issued[wb_tracker[index]] = 1'b1;
         b_due.push_back('{time_due: cycle + $urandom_range(5, 60), index: wb_tracker[index]});
-        writebacks_checked++;
-        writebacks_run++;
+        if (wb_through[index]) begin
+          throughs_checked++;
+        end else begin
+          writebacks_checked++;
+          writebacks_run++;
+        end
       end
     end
 
@@ -1069,19 +1374,64 @@ module tb_mshr;
         index  = w_order[0];
         sector = w_beat / BeatsPerSector;
         half   = w_beat % BeatsPerSector;
-        if (w_strb != {AxiStrbWidth{wb_dirty[index][sector]}} ||
+        if (wb_through[index]) begin
+          // a write-through carries its one sector with the strobes of the store
+          sector = wb_sector[index];
+          if (w_strb != wb_strobe[index][half*AxiStrbWidth+:AxiStrbWidth] ||
+              w_data != wb_data[index][sector][half*AxiDataWidth+:AxiDataWidth] ||
+              w_last != (w_beat == BeatsPerSector - 1)) begin
+            fail($sformatf("write-through beat %0d of entry %0d", w_beat, index));
+          end
+          through_beats_checked++;
+        end else if (w_strb != {AxiStrbWidth{wb_dirty[index][sector]}} ||
             (wb_dirty[index][sector] && w_data != wb_data[index][sector][half*AxiDataWidth+:AxiDataWidth]) ||
             w_last != (w_beat == Beats - 1)) begin
           fail($sformatf("write beat %0d of entry %0d", w_beat, index));
         end
         w_beats_checked++;
         w_beat++;
-        if (w_beat == Beats) begin
+        if (w_beat == (wb_through[index] ? BeatsPerSector : Beats)) begin
           w_beat = 0;
           void'(w_order.pop_front());
           wb_used[index] = 1'b0;
         end
       end
+    end
+
+    // atomics leave once the readout, the jobs and every write of the line are done
+    if (amo_valid && amo_ready) begin
+      index = int'(amo_id);
+      if (phase[index] != EntryAtomic || atomic_sent[index]) begin
+        fail($sformatf("atomic of entry %0d", index));
+      end else begin
+        target_t target;
+        target = atomic_target[index];
+        if (victim_dirty[index] && !readout_sent[index])
+          fail($sformatf("atomic of entry %0d before its readout", index));
+        if (line_in_tracker(line[index]))
+          fail($sformatf("atomic of entry %0d while its line is written", index));
+        if (victim_wait[index] || own_wait[index])
+          fail($sformatf("atomic of entry %0d before its jobs completed", index));
+        if (amo_addr != atomic_addr[index] || amo_op != target.amo_op ||
+            amo_size != target.amo_size ||
+            amo_operand != atomic_data[index][AmoOperandWidth-1:0] ||
+            amo_compare != atomic_data[index][2*AmoOperandWidth-1:AmoOperandWidth])
+          fail($sformatf("atomic request of entry %0d", index));
+        atomic_sent[index] = 1'b1;
+        atomics_sent++;
+        amo_due.push_back('{time_due: cycle + $urandom_range(2, 30), index: index});
+      end
+    end
+    if (ar_valid && phase[int'(ar_id)] == EntryAtomic) fail("read address of an atomic entry");
+
+    if (rsp_valid && rsp_ready) match_answer(1'b0, rsp_sm, rsp, '0);
+    if (held_valid && held_ready) match_answer(1'b1, held_sm, held_rsp, held_index);
+
+    // an answered atomic frees its entry in a later cycle without a free from t3
+    if (atomic_answered >= 0 && cycle > atomic_answered_cycle && !free_valid) begin
+      release_entry(atomic_answered);
+      atomics_open--;
+      atomic_answered = -1;
     end
 
     if (events.fill_error) fill_error_events++;
@@ -1134,6 +1484,15 @@ module tb_mshr;
     drain_began         = -1;
     drain_last_done     = -1;
     fill_expect.delete();
+    forced_through.valid = 1'b0;
+    atomics_open = 0;
+    atomic_answered = -1;
+    for (int t = 0; t < Cfg.Trackers; t++) begin
+      tracker_through[t] = 1'b0;
+      tracker_issued[t]  = 1'b0;
+    end
+    answers.delete();
+    amo_due.delete();
     drain_order.delete();
     w_order.delete();
     filldone_due.delete();
@@ -1193,6 +1552,15 @@ module tb_mshr;
     target_hold_ok     = 1'b1;
     drain_done         = 1'b0;
     cmd_busy           = 1'b0;
+    through_valid      = 1'b0;
+    through            = '0;
+    amo_ready          = 1'b0;
+    amo_done_valid     = 1'b0;
+    amo_done_id        = '0;
+    amo_done_data      = '0;
+    amo_done_error     = 1'b0;
+    rsp_ready          = 1'b0;
+    held_ready         = 1'b0;
   endtask
 
   task automatic step();
@@ -1214,7 +1582,7 @@ module tb_mshr;
   task automatic check_quiet(string when);
     if (inject_valid || fill_valid || ar_valid || aw_valid || w_valid || r_ready || wb_write_ready ||
         alloc_ok || pool_ok || wb_ok || tracker_ok || tracker_cam_hit || unblock || drain_start ||
-        events != '0) begin
+        system_ok || amo_valid || rsp_valid || held_valid || events != '0) begin
       fail($sformatf("outputs active %s", when));
     end
   endtask
@@ -1288,7 +1656,8 @@ module tb_mshr;
   endtask
 
   function automatic bit traffic_left();
-    return live_entries() != 0 || drain_order.size() != 0 || w_order.size() != 0 || b_due.size() != 0;
+    return live_entries() != 0 || drain_order.size() != 0 || w_order.size() != 0 || b_due.size() != 0 ||
+        answers.size() != 0 || amo_due.size() != 0;
   endfunction
 
   task automatic settle(string what);
@@ -1610,6 +1979,82 @@ module tb_mshr;
     directed_on = 1'b0;
   endtask
 
+  // system scope: write-throughs answered at b in line order, and an atomic behind its line
+  task automatic directed_system();
+    through_request_t write;
+    alloc_request_t request;
+    int first;
+    int acks_before;
+    int c;
+    directed_on     = 1'b1;
+
+    // a write-through is seen by the tracker lookup until its b response
+    write.valid     = 1'b1;
+    write.line      = directed_line(40);
+    write.sector    = 2;
+    write.strobe    = 32'h00ff_0f0f;
+    write.hold      = 1'b0;
+    forced_cam      = 1'b1;
+    forced_cam_line = write.line;
+    acks_before     = acks_checked;
+    forced_through  = write;
+    for (c = 0; c < EventBound && forced_through.valid; c++) step();
+    step();
+    if (tracker_cam_hit !== 1'b1) fail("tracker lookup missed a write-through");
+    else directed_checks++;
+
+    // a second one of the line is held on a job and leaves only after the first b
+    write.sector   = 1;
+    write.strobe   = '1;
+    write.hold     = 1'b1;
+    forced_through = write;
+    for (c = 0; c < EventBound && forced_through.valid; c++) step();
+    settle("write-throughs");
+    if (acks_checked != acks_before + 2) fail("write-throughs not both acknowledged");
+    else directed_checks++;
+    step();
+    if (tracker_cam_hit !== 1'b0) fail("tracker lookup hit after the acknowledges");
+    else directed_checks++;
+    forced_cam            = 1'b0;
+
+    // an atomic with a dirty line and a live job waits for both, and is closed from the start
+    request               = read_request(41);
+    request.system_atomic = 1'b1;
+    request.dirty         = 1'b1;
+    request.victim        = request.line;
+    request.wait_own      = 1'b1;
+    request.own_job       = 9;
+    directed_alloc(request, first);
+    step();
+    status_index = MshrIdWidth'(first);
+    #1;
+    if (!status.valid || !status.closed || status.line != request.line)
+      fail("atomic entry not closed at its allocation");
+    else directed_checks++;
+    for (c = 0; c < EventBound && (!readout_sent[first] || line_in_tracker(request.line)); c++)
+      step();
+    repeat (WaitCycles) step();
+    if (atomic_sent[first]) fail("atomic sent while the job of its line was live");
+    else directed_checks++;
+    if (!readout_sent[first] || line_in_tracker(request.line))
+      fail("readout or write-back of the atomic line not done while the job was live");
+    else directed_checks++;
+    directed_done(9);
+    for (c = 0; c < ReadBound && !atomic_sent[first]; c++) step();
+    if (!atomic_sent[first]) fail("atomic not sent once its line was clear");
+    else directed_checks++;
+    settle("system-scope atomic");
+    if (phase[first] != EntryFree) fail("atomic entry not freed");
+    else directed_checks++;
+    forced_cam      = 1'b1;
+    forced_cam_line = request.line;
+    step();
+    if (cam_hit !== 1'b0) fail("freed atomic entry still in the lookup");
+    else directed_checks++;
+    forced_cam  = 1'b0;
+    directed_on = 1'b0;
+  endtask
+
   initial begin
     int stall;
     cycle  = 0;
@@ -1624,20 +2069,20 @@ module tb_mshr;
     for (int run = 0; run < Phases; run++) begin
       rst_n = 1'b1;
       traffic_on = 1'b1;
+      system_traffic = 1'b1;
       for (int c = 0; c < PhaseCycles; c++) step();
 
       if (run == Phases - 1) begin
         // let everything drain and check that every entry comes back
         traffic_on = 1'b0;
         stall = 0;
-        while ((live_entries() != 0 || drain_order.size() != 0 || w_order.size() != 0 || b_due.size() != 0) &&
-               stall < DrainLimit) begin
+        while (traffic_left() && stall < DrainLimit) begin
           step();
           stall++;
         end
         if (stall >= DrainLimit) fail($sformatf("%0d entries never completed", live_entries()));
         repeat (8) step();
-        if (!alloc_ok || !pool_ok || !wb_ok || !tracker_ok)
+        if (!alloc_ok || !pool_ok || !wb_ok || !tracker_ok || !system_ok)
           fail("free lists not refilled after drain");
       end else begin
         // reset in mid-traffic, then traffic again from the first cycle
@@ -1660,6 +2105,14 @@ module tb_mshr;
     end
     if (drains_run == 0 || beats_before_drain == 0 || passes_while_busy == 0 || passes_not_busy == 0)
       fail("drain or backlog cases not reached");
+    if (throughs_checked < 20 || through_beats_checked < 20 || acks_checked < 20 || held_acks_checked == 0 ||
+        ack_errors_checked == 0 || atomics_sent < 5 || atomics_answered < 5 ||
+        atomic_errors_checked == 0 || targetless_allocs < 20)
+      fail("system-scope cases not reached");
+    $display(
+        "tb_mshr: write-throughs %0d acknowledged %0d held %0d failed %0d atomics %0d failed %0d targetless %0d",
+        throughs_checked, acks_checked, held_acks_checked, ack_errors_checked, atomics_answered,
+        atomic_errors_checked, targetless_allocs);
     $display(
         "tb_mshr: waits %0d cleared at allocation %0d reads after waits %0d tracker hits %0d misses %0d",
         waits_set, waits_cleared_at_alloc, reads_after_waits, tracker_hits, tracker_misses);
@@ -1678,6 +2131,7 @@ module tb_mshr;
     directed_target_hold();
     directed_data_backlog();
     directed_drain();
+    directed_system();
     if (directed_checks != DirectedChecks) begin
       fail($sformatf("%0d of %0d directed checks ran", directed_checks, DirectedChecks));
     end

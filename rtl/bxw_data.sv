@@ -404,6 +404,7 @@ module bxw_data
         .op_amo_size_i (head.amo_size),
         .op_hold_i     (bank_hold),
         .op_held_i     (head.held),
+        .op_through_i  (head.through),
         .fill_valid_i  (fill_take && fill_bank == SectorIdxWidth'(b)),
         .fill_frame_i  (fill_i.frame[FrameWidth-1:0]),
         .fill_lanes_i  (fill_lanes),
@@ -568,6 +569,11 @@ module bxw_data
   assign start_entry = head.wb[WbIndexWidth-1:0];
   assign readout_start = dispatch && head.cmd == DataReadout;
 
+  // a write-through copies its one sector into its write-back entry like a readout
+  logic through_start;
+
+  assign through_start = dispatch && head.through;
+
   always_comb begin
     done_set = '0;
     if (readout_start && readout_empty) begin
@@ -589,6 +595,9 @@ module bxw_data
       end
       if (readout_start) begin
         readout_left_q[start_entry] <= head.readout_sectors;
+      end
+      if (through_start) begin
+        readout_left_q[start_entry] <= Sectors'(1) << head.sector;
       end
     end
   end
@@ -651,7 +660,10 @@ module bxw_data
 
   // readouts of one entry never overlap
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      readout_start |-> readout_left_q[start_entry] == '0 && !done_pending_q[start_entry]);
+      readout_start || through_start |-> readout_left_q[start_entry] == '0 &&
+      !done_pending_q[start_entry]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && cmd_i.through |-> cmd_i.cmd == DataRmw);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wb_taken |-> readout_left_q[taken_entry][wb_write_o.sector]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_set & done_pending_q) == '0);

@@ -31,6 +31,7 @@ module bxw_data_bank
     input  amo_size_e                      op_amo_size_i,
     input  logic                           op_hold_i,
     input  logic      [MaxHeldIdWidth-1:0] op_held_i,
+    input  logic                           op_through_i,
 
     // fill writes, always taken
     input  logic                  fill_valid_i,
@@ -71,6 +72,7 @@ module bxw_data_bank
     amo_size_e                 amo_size;
     logic                      hold;
     logic [MaxHeldIdWidth-1:0] held;
+    logic                      through;
   } entry_t;
 
   typedef struct packed {
@@ -137,7 +139,8 @@ module bxw_data_bank
         amo_op: op_amo_op_i,
         amo_size: op_amo_size_i,
         hold: op_hold_i,
-        held: op_held_i
+        held: op_held_i,
+        through: op_through_i
     };
   end
 
@@ -223,7 +226,8 @@ module bxw_data_bank
       end
       DataRmw, DataAtomic: begin
         needs_port = !forward;
-        needs_rsp  = 1'b1;
+        needs_rsp  = !candidate.through;
+        needs_wb   = candidate.through;
         order_ok   = forward || !rmw_in_flight;
       end
       DataReadout: begin
@@ -389,7 +393,8 @@ module bxw_data_bank
     end
   end
 
-  assign rsp_push = read_valid_q && read_entry_q.cmd != DataReadout;
+  // a write-through is answered by the mshr at its b response
+  assign rsp_push = read_valid_q && read_entry_q.cmd != DataReadout && !read_entry_q.through;
 
   // unused count and flag outputs of the queue
   // verilator lint_off PINCONNECTEMPTY
@@ -420,10 +425,10 @@ module bxw_data_bank
   always_comb begin
     wb_in.wb = read_entry_q.wb;
     wb_in.sector = SectorIdxWidth'(Bank);
-    wb_in.data = ram_rdata;
+    wb_in.data = read_entry_q.through ? merged : ram_rdata;
   end
 
-  assign wb_push = read_valid_q && read_entry_q.cmd == DataReadout;
+  assign wb_push = read_valid_q && (read_entry_q.cmd == DataReadout || read_entry_q.through);
 
   // unused count and flag outputs of the queue
   // verilator lint_off PINCONNECTEMPTY

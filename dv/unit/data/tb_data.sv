@@ -114,6 +114,7 @@ module tb_data;
   int cycle;
   int max_latency;
   int sent[data_cmd_e];
+  int throughs;
   int atomic_ops[AmoFadd+1];
 
   // traffic knobs, changed per phase
@@ -281,10 +282,51 @@ module tb_data;
       next.rsp.kind = RspWriteAck;
       model[sector][frame] = next.data;
       expect_rsp(sm, tag, RspWriteAck, StatusOk, 0, 0, '0);
+    end else if (kind_pick < 78 && make_through(next, sector, frame)) begin
+      return 1;
     end else begin
       make_rmw(next, sector, frame);
     end
     maybe_hold(next, sm, tag);
+    return 1;
+  endfunction
+
+  // system-scope store: the merged sector goes to a write-back entry and nothing is answered
+  function automatic bit make_through(inout data_cmd_t next, input int sector, input int frame);
+    int wb_entry;
+    int start;
+    start = $urandom_range(Cfg.WbLines - 1);
+    wb_entry = -1;
+    for (int i = 0; i < Cfg.WbLines && wb_entry < 0; i++) begin
+      int entry;
+      entry = (start + i) % Cfg.WbLines;
+      if (!readout_left.exists(entry) && !done_expected.exists(entry)) wb_entry = entry;
+    end
+    if (wb_entry < 0) return 0;
+    next.cmd = DataRmw;
+    next.through = 1'b1;
+    next.sector = SectorIdxWidth'(sector);
+    next.frame = MaxFrameWidth'(frame_of[frame]);
+    next.data = random_sector();
+    next.wb = MaxWbIdWidth'(wb_entry);
+    next.rsp.kind = RspWriteAck;
+    case ($urandom_range(
+        2
+    ))
+      0: next.mask = '1;
+      1: next.mask = '0;
+      default: next.mask = {$urandom};
+    endcase
+    // the hold of a write-through concerns its acknowledge, which the mshr makes
+    next.hold = $urandom_range(1);
+    next.held = MaxHeldIdWidth'($urandom);
+    for (int b = 0; b < SectorBytes; b++) begin
+      if (next.mask[b]) model[sector][frame][8*b+:8] = next.data[8*b+:8];
+    end
+    wb_expected[wb_entry*Sectors+sector] = model[sector][frame];
+    readout_left[wb_entry] = 1;
+    expected.delete(key(next.sm, next.rsp.tag));
+    throughs++;
     return 1;
   endfunction
 
@@ -754,6 +796,7 @@ module tb_data;
     StepRmw,
     StepAtomic,
     StepFadd,
+    StepThrough,
     StepReadout
   } step_e;
 
@@ -791,6 +834,10 @@ module tb_data;
         longint unsigned argument;
         argument = random_operand(AmoFadd);
         make_atomic(next, sector, frame, AmoFadd, AmoSize32, $urandom_range(7), argument);
+      end
+      StepThrough: begin
+        if (!make_through(next, sector, frame)) fail("no free write-back entry");
+        return;
       end
       default: begin
         if (!make_readout_of(next, frame, sector)) fail("no free write-back entry");
@@ -944,7 +991,9 @@ module tb_data;
              hinted_responses, atomic_responses);
     $display("longest response time with the router always ready: %0d cycles", max_latency);
     $display("drains %0d", drains);
+    $display("write-throughs %0d", throughs);
     if (responses < 1000 || wb_beats < 100 || dones < 50) fail("too little traffic checked");
+    if (throughs < 100) fail("too few write-throughs checked");
     if (held_responses < 100 || hinted_responses < 100 || atomic_responses < 1000)
       fail("too few held, hinted or atomic responses checked");
     foreach (atomic_ops[k]) begin

@@ -94,7 +94,7 @@ module bxw_top
   localparam int unsigned WbIdWidth = $clog2(Cfg.WbLines);
   localparam int unsigned TrackerIdWidth = $clog2(Cfg.Trackers);
   localparam int unsigned CreditReturnWidth = 6;
-  localparam int unsigned RspSources = 2;
+  localparam int unsigned RspSources = 3;
   localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs);
   localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps);
   localparam int unsigned LineTagWidth = line_tag_width(Cfg);
@@ -262,14 +262,33 @@ module bxw_top
   events_t                              events;
   logic         [    LineAddrWidth-1:0] error_line;
 
-  // system-scope atomics have no miss status side yet, so their port stays idle
-  /* verilator lint_off UNUSEDSIGNAL */
+  // system scope
+  logic                                 system_ok;
+  logic                                 through_valid;
+  through_t                             through;
+  logic                                 aw_sector;
+  logic         [   SectorIdxWidth-1:0] aw_sector_index;
+  logic                                 amo_valid;
   logic                                 amo_ready;
+  logic         [      MshrIdWidth-1:0] amo_id;
+  logic         [        AddrWidth-1:0] amo_addr;
+  amo_op_e                              amo_op;
+  amo_size_e                            amo_size;
+  logic         [  AmoOperandWidth-1:0] amo_operand;
+  logic         [  AmoOperandWidth-1:0] amo_compare;
   logic                                 amo_done_valid;
   logic         [      MshrIdWidth-1:0] amo_done_id;
   logic         [  AmoOperandWidth-1:0] amo_done_data;
   logic                                 amo_done_error;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 data_held_valid;
+  logic         [   MaxHeldIdWidth-1:0] data_held_index;
+  logic         [        SmIdWidth-1:0] data_held_sm;
+  rsp_t                                 data_held_rsp;
+  logic                                 mshr_held_valid;
+  logic                                 mshr_held_ready;
+  logic         [   MaxHeldIdWidth-1:0] mshr_held_index;
+  logic         [        SmIdWidth-1:0] mshr_held_sm;
+  rsp_t                                 mshr_held_rsp;
 
   logic         [                  1:0] policy;
   logic         [                  5:0] threshold;
@@ -354,6 +373,7 @@ module bxw_top
       .wb_index_i           (wb_index),
       .tracker_ok_i         (tracker_ok),
       .tracker_index_i      (tracker_index),
+      .system_ok_i          (system_ok),
       .alloc_valid_o        (alloc_valid),
       .alloc_o              (alloc),
       .append_valid_o       (append_valid),
@@ -362,6 +382,8 @@ module bxw_top
       .filldone_index_o     (filldone_index),
       .free_valid_o         (free_valid),
       .free_index_o         (free_index),
+      .through_valid_o      (through_valid),
+      .through_o            (through),
       .cmd_valid_o          (cmd_valid),
       .cmd_o                (cmd),
       .cmd_almost_full_i    (cmd_almost_full),
@@ -499,7 +521,8 @@ module bxw_top
   // misses, write-back buffer and write tracker
   bxw_mshr #(
       .Cfg  (Cfg),
-      .req_t(req_t)
+      .req_t(req_t),
+      .rsp_t(rsp_t)
   ) u_mshr (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -516,6 +539,7 @@ module bxw_top
       .wb_index_o          (wb_index),
       .tracker_ok_o        (tracker_ok),
       .tracker_index_o     (tracker_index),
+      .system_ok_o         (system_ok),
       .alloc_valid_i       (alloc_valid),
       .alloc_i             (alloc),
       .append_valid_i      (append_valid),
@@ -524,6 +548,8 @@ module bxw_top
       .filldone_index_i    (filldone_index),
       .free_valid_i        (free_valid),
       .free_index_i        (free_index),
+      .through_valid_i     (through_valid),
+      .through_i           (through),
       .inject_valid_o      (inject_valid),
       .inject_op_o         (inject_op),
       .inject_ready_i      (inject_ready),
@@ -553,6 +579,8 @@ module bxw_top
       .aw_ready_i          (aw_ready),
       .aw_id_o             (aw_id),
       .aw_line_o           (aw_line),
+      .aw_sector_o         (aw_sector),
+      .aw_sector_index_o   (aw_sector_index),
       .w_valid_o           (w_valid),
       .w_ready_i           (w_ready),
       .w_data_o            (w_data),
@@ -561,6 +589,27 @@ module bxw_top
       .b_valid_i           (b_valid),
       .b_id_i              (b_id),
       .b_resp_i            (b_resp),
+      .amo_valid_o         (amo_valid),
+      .amo_ready_i         (amo_ready),
+      .amo_id_o            (amo_id),
+      .amo_addr_o          (amo_addr),
+      .amo_op_o            (amo_op),
+      .amo_size_o          (amo_size),
+      .amo_operand_o       (amo_operand),
+      .amo_compare_o       (amo_compare),
+      .amo_done_valid_i    (amo_done_valid),
+      .amo_done_id_i       (amo_done_id),
+      .amo_done_data_i     (amo_done_data),
+      .amo_done_error_i    (amo_done_error),
+      .rsp_valid_o         (rsp_source_valid[2]),
+      .rsp_ready_i         (rsp_source_ready[2]),
+      .rsp_sm_o            (rsp_source_sm[2]),
+      .rsp_o               (rsp_source[2]),
+      .held_valid_o        (mshr_held_valid),
+      .held_ready_i        (mshr_held_ready),
+      .held_index_o        (mshr_held_index),
+      .held_sm_o           (mshr_held_sm),
+      .held_rsp_o          (mshr_held_rsp),
       .error_line_o        (error_line),
       .tracker_cam_hit_o   (tracker_cam_hit),
       .job_done_valid_i    (job_done_valid),
@@ -594,11 +643,18 @@ module bxw_top
       .rsp_sm_o            (rsp_source_sm[0]),
       .rsp_o               (rsp_source[0]),
       .rsp_ready_i         (rsp_source_ready[0]),
-      .held_valid_o        (held_valid),
-      .held_index_o        (held_write_index),
-      .held_sm_o           (held_sm),
-      .held_rsp_o          (held_rsp)
+      .held_valid_o        (data_held_valid),
+      .held_index_o        (data_held_index),
+      .held_sm_o           (data_held_sm),
+      .held_rsp_o          (data_held_rsp)
   );
+
+  // held responses, the data banks first and write-through acknowledges in the other cycles
+  assign mshr_held_ready = !data_held_valid;
+  assign held_valid = data_held_valid || mshr_held_valid;
+  assign held_write_index = data_held_valid ? data_held_index : mshr_held_index;
+  assign held_sm = data_held_valid ? data_held_sm : mshr_held_sm;
+  assign held_rsp = data_held_valid ? data_held_rsp : mshr_held_rsp;
 
   // response router
   bxw_resp #(
@@ -662,16 +718,16 @@ module bxw_top
       .b_valid_o        (b_valid),
       .b_id_o           (b_id),
       .b_resp_o         (b_resp),
-      .aw_sector_i      (1'b0),
-      .aw_sector_index_i('0),
-      .amo_valid_i      (1'b0),
+      .aw_sector_i      (aw_sector),
+      .aw_sector_index_i(aw_sector_index),
+      .amo_valid_i      (amo_valid),
       .amo_ready_o      (amo_ready),
-      .amo_id_i         ('0),
-      .amo_addr_i       ('0),
-      .amo_op_i         (AmoAdd),
-      .amo_size_i       (AmoSize32),
-      .amo_operand_i    ('0),
-      .amo_compare_i    ('0),
+      .amo_id_i         (amo_id),
+      .amo_addr_i       (amo_addr),
+      .amo_op_i         (amo_op),
+      .amo_size_i       (amo_size),
+      .amo_operand_i    (amo_operand),
+      .amo_compare_i    (amo_compare),
       .amo_done_valid_o (amo_done_valid),
       .amo_done_id_o    (amo_done_id),
       .amo_done_data_o  (amo_done_data),

@@ -735,27 +735,79 @@ System scope
 A system-scope store that hits is performed at T3 exactly like a GPU-scope
 store, jobs and held responses included, and its sector is left valid and
 clean. T3 also takes a write-back buffer entry and a write tracker entry for
-the write-through (the request is replayed when either is missing) and sends
-the data command with ``through`` set, the entry index and the strobes (every
-strobe when the sector was dirty before the store, otherwise the store mask).
-``bxw_data`` performs the write, copies the merged sector into the write-back
-buffer entry instead of answering, and ``bxw_mshr`` sends the write-through
-(``aw_sector``) once the line has no earlier write outstanding. The store
-acknowledge is made by ``bxw_mshr`` when the B response arrives, with the
-status of the B response, and goes to ``bxw_binv`` as a held response when the
-store was held on a job, otherwise to the router.
+the write-through, and the request is replayed when either is missing. The
+data command is ``DataRmw`` with ``through`` set whatever the mask, because the
+write-through needs the merged sector. ``bxw_data`` writes the bank, copies the
+merged sector into the write-back entry instead of answering, and reports the
+entry on ``readout_done`` like a readout. T3 gives ``bxw_mshr`` the
+write-through record (``through_t``) in the same cycle. Its strobes are every
+byte when the sector was dirty before the store and the store mask otherwise.
+
+The write-back buffer drains a write-through entry as one sector with
+``aw_sector`` set and the strobes of the record. It leaves in readout order
+and waits, like a write-back, until the line has no earlier write awaiting its
+B response. The tracker keeps the acknowledge record (SM, tag, hold and held
+index) by tracker index. At the B response the entry no longer counts as a
+write of its line for the read, atomic and victim-fill lookups, but the index
+stays taken until the acknowledge has left, so the record cannot be
+overwritten. The acknowledge is ``RspWriteAck`` with ``StatusBusError`` for
+SLVERR or DECERR and ``StatusOk`` otherwise. A failed write-through sets
+neither ``WB_ERROR`` nor the write-back counter, which counts line write-backs
+only. A store held on a job sends its acknowledge to ``bxw_binv`` on the held
+port, which the top shares with ``bxw_data`` (the data banks first), and
+``bxw_binv`` releases it when the job is dead. Any other acknowledge goes to
+the router as its third source.
 
 A system-scope store that misses allocates an MSHR for its line without a
-target and is replayed. It meets the live MSHR until the fill is done, like
-every system-scope request, and then hits.
+target (``targetless``) and is replayed in the same cycle. It meets the live
+MSHR until the fill is done, like every system-scope request, and then hits.
+A replayed system-scope request carries ``fill_waited`` once it has fetched or
+met an open MSHR, and it is then counted as a miss, not a hit, when it is
+performed. A fill that fails is not reported to the store. The store misses
+again and fetches again, so a line whose reads always fail holds it back.
 
-A system-scope atomic takes an MSHR without a frame, which is closed from its
-allocation, so every later request to the line is replayed until it frees.
-When the line is resident, T3 reads out its dirty sectors into a write-back
-buffer entry with a tracker entry, puts every sharer (the requester included)
-into an eviction job or merges them into the live job of the line, and
-invalidates the way. The MSHR sends the atomic on the ``amo`` port once the
-readout is complete, its job waits are clear and the write tracker holds no
-write for the line, and it answers with the old value (``RspAtomic``) from
-``amo_done``, with ``StatusBusError`` when the atomic failed. The MSHR is then
-freed. A system-scope ``AmoFadd`` is a bad request.
+A system-scope atomic takes an MSHR (``system_atomic``) and one of eight atomic
+slots (``system_ok``), and replays when either is missing. The MSHR is closed
+and marked issued from its allocation, so it never reads and every later
+request to the line is replayed until it frees. When the line is resident, T3
+reads out its dirty sectors into a write-back buffer entry with a tracker
+entry (the readout of a victim whose line is the atomic's own), puts every
+sharer, the requester included, into an eviction job or merges them into the
+live job of the line, and clears the way. The operation in T2 of the same set
+holds for one cycle, as behind a retag. The atomic marks the victim write
+filter and returns its issue credit at T3, and it is counted neither as a hit
+nor as a miss.
+
+The slot checks the tracker for its line one slot per cycle. A write of the
+line cannot start while the MSHR is live, so a slot that has once seen no
+write stays clear. The atomic is sent on the ``amo`` port when its slot is
+clear and its MSHR has the readout done and no job wait. ``amo_done`` gives
+the old value, which is answered as ``RspAtomic`` (``StatusBusError`` when the
+atomic failed). Once the answer has left, the MSHR is freed in the first cycle
+without a free from T3. A system-scope ``AmoFadd`` is a bad request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source to sink
+     - Signals
+     - Meaning
+   * - tagpipe to mshr
+     - ``through_valid``, ``through`` (``through_t``)
+     - Write-through at T3, with the write-back and tracker indices offered
+       in that cycle.
+   * - mshr to tagpipe
+     - ``system_ok``
+     - Registered. An atomic slot is free after the allocation of the current
+       cycle.
+   * - mshr to mem
+     - ``aw_sector``, ``aw_sector_index``
+     - The write is a write-through of one sector.
+   * - mshr to resp
+     - ``rsp_valid``, ``rsp_sm``, ``rsp``, with ``rsp_ready`` back
+     - Write-through acknowledges that are not held, and atomic results.
+   * - mshr to binv
+     - ``held_valid``, ``held_index``, ``held_sm``, ``held_rsp``, with
+       ``held_ready`` back
+     - Held write-through acknowledges. ``held_ready`` is low while
+       ``bxw_data`` presents a held response.

@@ -5,10 +5,10 @@ The architecture was reviewed before any RTL was written by reviewers who
 worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the performance budgets. A
 second review of the plan added the cases R16 to R21, and a review of the
-tracking and back-invalidation design as built added R22 to R26. Every case below held
-for the plan as first written. The last column names the test or run that
-covers it. A test of a part that is not built yet is in the suite and is
-listed as a known issue until that part is built.
+tracking and back-invalidation design as built added R22 to R26. Every case
+below held for the plan or the design in which it was found. The last column names the test or run that
+covers it. A case whose fix is not complete keeps its failing test in the
+suite, listed as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -63,7 +63,7 @@ listed as a known issue until that part is built.
      - Invariant broken
      - Per-way inv pending bit, chosen as a victim only like a shared way.
        An MSHR waits for every job on its victim's line.
-     - ``review_r6_budget_refill`` (a known issue: its time limit is shorter than the three budget windows the small build needs), ``corner_budget_miss_sharers``
+     - ``review_r6_budget_refill``, ``corner_budget_miss_sharers``
    * - R7
      - The streaming budget assumed one pass per line, but a stream reading
        every sector costs nine tag pipeline passes per line.
@@ -146,7 +146,7 @@ listed as a known issue until that part is built.
      - Data corruption
      - Job-done clears inv pending only if no other live job for the line is
        found at T3.
-     - ``review_r18_late_job_done`` (a known issue: the test flags a read accepted during the job, where the specification only forbids one performed during it), ``job_done_only_without_job``
+     - ``review_r18_late_job_done``, ``job_done_only_without_job``
    * - R19
      - A read overtaken in the L1 by its own SM's store installs the old value
        as a tracked copy, which no acquire removes.
@@ -160,7 +160,7 @@ listed as a known issue until that part is built.
      - Data corruption
      - The sector is left clean after a system-scope store. A dirty sector is
        written through whole.
-     - ``review_r20_system_store_clean`` (known issue until that feature is built)
+     - ``review_r20_system_store_clean``
    * - R21
      - A two-bit epoch wraps while a hinted response waits at a port, so a
        stale victim fill is accepted.
@@ -175,31 +175,36 @@ listed as a known issue until that part is built.
      - Invariant broken
      - The window counter runs one cycle ahead of the port, and the shadow
        count of the budget assertion is taken at the port.
-     - ``budget_throttle``, ``a_window_budget``, the boundary sweep in the
-       back-invalidation unit testbench
+     - ``review_r22_window_phase``, ``budget_throttle``, ``a_window_budget``,
+       the boundary sweep in the back-invalidation unit testbench
    * - R23
      - Reads waiting for a read-hold slot sit in the shared replay queue, and
        while it is not empty every new miss is replayed too, so one throttled
        SM stops every port until its next window.
      - Performance
      - Replay entries that wait only for a read-hold slot or an eviction job
-       no longer hold back new allocations. Eight such entries still fill the
-       replay queue, which is listed as a known issue.
-     - The ingress and tag pipeline unit testbenches
+       no longer hold back new allocations. Not closed: about ten reads of
+       such a line still fill the replay queue and stop every port until the
+       next window (a known issue).
+     - ``review_r23_throttled_readers`` (known issue), the tag pipeline unit
+       testbench
    * - R24
      - ``target_hold_ok`` stops the targets of every MSHR, so a store miss to
        an unrelated line waits behind read targets held on a throttled job.
      - Performance
      - Only read targets behind their own MSHR's store or atomic target are
        gated.
-     - The MSHR unit testbench
+     - ``review_r24_unrelated_target``, the MSHR unit testbench
    * - R25
      - The low-budget victim preference ignores the eviction job class, so a
        miss keeps choosing a shared victim while no eviction job is offered.
      - Performance
      - The low-budget signal is also raised while no eviction job can be
-       offered.
-     - The back-invalidation unit testbench
+       offered, so new victim choices avoid shared lines. Not closed: a miss
+       already replayed for an eviction job still waits for one to free (a
+       known issue).
+     - ``review_r25_eviction_class`` (known issue), ``low_budget_prefers_unshared``,
+       the back-invalidation unit testbench
    * - R26
      - A line keeps its inv pending bit after its last acknowledge until the
        job-done pass, which can come several cycles later, so reads are
@@ -208,4 +213,5 @@ listed as a known issue until that part is built.
      - Specification departure, performance
      - Tracked delivery, the mode rule and the victim-fill drop use the
        live-job lookup. Inv pending only steers victim choice.
-     - ``read_with_job_is_held``, the tag pipeline unit testbench
+     - ``review_r26_tracked_after_ack``, ``read_without_job_is_tracked``,
+       the tag pipeline unit testbench

@@ -36,6 +36,8 @@ Sets                                       ``Cfg.Sets``            512       256
 Misses in flight (MSHRs)                   ``Cfg.Mshrs``           128       64
 Writes in flight (write tracker)           ``Cfg.Trackers``        128       64
 Invalidation jobs                          ``Cfg.Jobs``            32        16
+Jobs open to evictions                     ``Cfg.EvictJobs``       8         4
+Held responses                             ``Cfg.HeldResps``       40        28
 Link credits per SM after reset            ``Cfg.LinkCredits``     8         8
 AXI data width in bits                     ``Cfg.AxiDataWidth``    256       128
 AXI beats per line                                                 4         8

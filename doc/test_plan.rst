@@ -66,7 +66,9 @@ follows every L1 obligation of the specification:
 * tags are unique among outstanding requests, ``sm`` is the port index, and
   ``rsp_ready_i`` is drawn at random each cycle without looking at any output.
 
-A release waits for the acknowledges of every earlier store and atomic of the
+A test can also hold invalidations in the buffer of chosen L1s and release
+them together, which puts the acknowledges of several SMs on one cycle. A
+release waits for the acknowledges of every earlier store and atomic of the
 SM. Loads that hit in the L1 are checked like loads served by the slice. The
 L1 models and the memory model log the cycle of every invalidation,
 acknowledge, AR handshake and last R beat by line, so that a test can time one
@@ -90,14 +92,14 @@ a known sharer.
 
 The windows of the budget check start ``Cfg.EpochCycles`` cycles before the
 first advance of ``epoch_o`` after each reset, with the reset values of
-``BUDGET`` and ``WINDOW``, and a write takes effect at the first boundary more
-than two cycles after its access phase. A write within two cycles of a
-boundary is tried on both sides of it, and the output may lag the window by up
-to three cycles or lead it by two. The check passes when one such timing keeps
-every SM within ``BUDGET`` in every window of the reset era, and it fails when
-more than 256 timings would have to be tried. Tests write ``BUDGET`` and
-``WINDOW`` at least two cycles away from a boundary, so that the timing is
-known.
+``BUDGET`` and ``WINDOW``. A write takes effect at the first boundary at least
+three cycles after the cycle of its access phase, so a write in one of the last
+two cycles of a window waits one window more. Each invalidation is counted in
+the window that contains the cycle in which ``inv_valid_o`` is high, with no
+tolerance of a cycle either way. Before the first advance of ``epoch_o`` the
+ports do not show when the slice left reset, so a reset era that ends earlier
+passes when any first window starting within 20 cycles after ``rst_ni`` rises
+keeps every SM within ``BUDGET``.
 
 The mode checks apply to reads accepted after the last write to ``POLICY`` or
 a forced window and answered before the next one, in a region whose mode is
@@ -295,7 +297,8 @@ Tests
    * - ``budget_throttle``
      - ``BUDGET`` 1 per 64-cycle window from a known boundary, slow credit
        return on one SM, stores to lines that every SM reads again, and misses
-       into their sets
+       into their sets. Each SM's invalidations are also counted by the test
+       in the window of their cycle at the port
      - Budget; Link credits
    * - ``rsp_backpressure``
      - One response port held not ready while others store to its tracked
@@ -468,9 +471,67 @@ Tests
        broken invariant (a store answered before or in the cycle of a
        sharer's acknowledge, read data or an AR before an outstanding
        acknowledge, a job index at ``Cfg.Jobs``, each wrong mode flag, two
-       invalidations in a window of ``BUDGET`` 1) and nothing for the legal
-       variants
+       invalidations in a window of ``BUDGET`` 1, one of them in its first and
+       one in its last cycle, and a ``BUDGET`` write in the second last cycle
+       of a window) and nothing for the legal variants, among them
+       invalidations in the last cycle of a window and the first of the next
      - The checks above
+   * - ``low_budget_prefers_unshared``
+     - ``LOW_MARK`` 0xFFFF, so every SM is low on budget. A set is filled by
+       store misses, SM 1 reads one of its lines tracked, and 4 x ``Cfg.Ways``
+       store misses stream into the set with at most two waiting for a fill.
+       SM 1 must never be invalidated for its line
+     - Registers (``LOW_MARK``)
+   * - ``sector_miss_keeps_dirty``
+     - In a forced exclusive window a hit drops a clean sector, two other
+       sectors are stored (one whole, one masked) and the dropped sector is
+       read again, which must go to memory. The stores come before the sector
+       miss, or during its fill at five distances after its AR and at its held
+       last beat. Further passes read the dirty sector during the fill, and
+       fail the fill. The stored bytes must be read back after an acquire, and
+       after the failed fill the other sectors must still hit
+     - Exclusive reads; Errors (fill)
+   * - ``review_r22_window_phase``
+     - ``BUDGET`` 1 and ``WINDOW`` 64. Pairs of stores to two lines that SM 1
+       holds tracked are timed until the first invalidation of a pair has been
+       seen in each of the last eight cycles of a window. SM 1 must receive at
+       most one invalidation in each window, counted at the cycle of the port
+     - Budget; R22
+   * - ``review_r23_throttled_readers``
+     - ``BUDGET`` 1 and ``WINDOW`` 8000. SM 1's job on X waits for its next
+       window while ``Cfg.HeldResps`` minus 8 reads of X (32 large, 20 small)
+       from SM 2 to SM ``Cfg.NumSm``/2 - 1 wait for the job. The other SMs issue hits,
+       read misses and store misses to other sets, and each must be answered
+       within 1000 cycles of its acceptance, all before SM 1's next window.
+       The specification lets such traffic stop only when jobs or held
+       responses run out, so no part of its latency may depend on SM 1's
+       token. The bound covers the arbitration bound of 97 cycles, the memory
+       model's latency and queueing behind the other SMs' misses several times
+       over, and it is an eighth of the window
+     - Requests that meet (credits or budget exhausted); R23
+   * - ``review_r24_unrelated_target``
+     - ``BUDGET`` 1 with SM 2's token spent. The miss on Y collects SM 2's
+       read (delivered tracked), a store of SM 3 whose job waits for SM 2's
+       next window, and three more reads. Store misses of SM 7 to other lines,
+       in the set of Y and in others, sent 0 to 160 cycles after the fill of Y,
+       must each be acknowledged within the latency of its own fill (AR to last
+       R beat) plus 100 cycles after its acceptance
+     - Requests that meet (credits or budget exhausted); R24
+   * - ``review_r25_eviction_class``
+     - ``Cfg.EvictJobs`` plus 4 sets whose every line four slow SMs track
+       (acknowledges after 3000 cycles), and two misses into each, so that
+       eviction jobs run out and further evictions wait. A miss into a full set
+       where half the lines have no sharer must reach AR within 40 cycles of
+       its acceptance, with no other request in flight to arbitrate against,
+       and no line of that set may be invalidated
+     - Registers (``LOW_MARK``, eviction jobs); R25
+   * - ``review_r26_tracked_after_ack``
+     - X shared by SM 1 and SM 2, four other lines by SM 3 to SM 6, and a store
+       of SM 0 to each. SM 2 acknowledges first, then SM 1's last acknowledge
+       of X and the last acknowledges of the four other jobs fall in one cycle.
+       A read of X accepted 1 to 20 cycles later, each distance once, must be
+       delivered tracked
+     - Tracked delivery; Invalidations; R26
    * - ``assertion_sm_field``
      - A request whose ``sm`` differs from its port must fire an RTL assertion
        and still be answered on its port

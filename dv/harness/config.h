@@ -26,12 +26,13 @@ struct BuildConfig {
   int rsp_queue_depth;
   int axi_data_width;
   int epoch_cycles;
+  int evict_jobs;
 };
 
 #ifdef BXW_SMALL
-constexpr BuildConfig kCfg = {"small", 8, 8, 256, 64, 8, 16, 64, 16, 16, 16, 8, 8, 2, 4, 128, 4096};
+constexpr BuildConfig kCfg = {"small", 8, 8, 256, 64, 8, 16, 64, 16, 16, 28, 8, 8, 2, 4, 128, 4096, 4};
 #else
-constexpr BuildConfig kCfg = {"large", 32, 16, 512, 128, 8, 16, 128, 32, 32, 32, 8, 8, 2, 4, 256, 4096};
+constexpr BuildConfig kCfg = {"large", 32, 16, 512, 128, 8, 16, 128, 32, 32, 40, 8, 8, 2, 4, 256, 4096, 8};
 #endif
 
 constexpr int kAddrWidth = 48;

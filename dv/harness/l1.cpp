@@ -298,6 +298,7 @@ void L1::drive(Vbxw_top* top, uint64_t cycle) {
 }
 
 void L1::process_invalidations(uint64_t cycle) {
+  if (settings.hold_invalidations) return;
   while (!inv_buffer_.empty() && inv_buffer_.front().process_cycle <= cycle) {
     InvEntry entry = inv_buffer_.front();
     inv_buffer_.pop_front();

@@ -31,6 +31,8 @@ struct L1Settings {
   bool own_access_poisons = true;
   // drives the sm field with another value, which only the assertion test does
   int sm_field = -1;
+  // invalidations wait in the buffer while set, so that a test can put acknowledges of several sms on one cycle
+  bool hold_invalidations = false;
 };
 
 struct Completion {

@@ -11,11 +11,8 @@ constexpr uint64_t kOpen = ~uint64_t{0};
 constexpr uint32_t kResetBudget = 256;
 constexpr uint32_t kResetWindow = 256;
 
-// a write this close to a window boundary may land on either side of it
+// a write that completes in the last two cycles of a window waits for the boundary after the next
 constexpr uint64_t kBoundarySlack = 2;
-constexpr int kFirstPhase = -2;
-constexpr int kLastPhase = 3;
-constexpr size_t kScheduleLimit = 256;
 
 int key_of(int sm, int tag) { return sm * kMaxTags + tag; }
 
@@ -380,61 +377,32 @@ uint64_t InvariantMonitor::next_window_boundary(uint64_t cycle) const {
   return start;
 }
 
-bool InvariantMonitor::schedules(uint64_t first, uint64_t end, std::vector<std::vector<Window>>& out) const {
-  // register values after the first k writes
-  std::vector<uint32_t> budget_after(budget_writes_.size() + 1, kResetBudget);
-  std::vector<uint32_t> window_after(budget_writes_.size() + 1, kResetWindow);
-  for (size_t i = 0; i < budget_writes_.size(); i++) {
-    budget_after[i + 1] = budget_writes_[i].window ? budget_after[i] : budget_writes_[i].value;
-    window_after[i + 1] = budget_writes_[i].window ? budget_writes_[i].value : window_after[i];
-  }
-  struct Partial {
-    uint64_t start;
-    size_t applied;
-    std::vector<Window> windows;
-  };
-  std::vector<Partial> stack;
-  stack.push_back({first, 0, {}});
-  size_t branches = 1;
-  while (!stack.empty()) {
-    Partial partial = std::move(stack.back());
-    stack.pop_back();
-    while (partial.start <= end) {
-      size_t definite = 0;
-      size_t maybe = 0;
-      for (const BudgetWrite& write : budget_writes_) {
-        if (write.cycle + kBoundarySlack < partial.start) definite++;
-        if (write.cycle <= partial.start + kBoundarySlack) maybe++;
-      }
-      size_t low = std::max(partial.applied, definite);
-      size_t high = std::max(partial.applied, maybe);
-      for (size_t k = low + 1; k <= high; k++) {
-        if (++branches > kScheduleLimit) return false;
-        Partial other = partial;
-        other.applied = k;
-        other.windows.push_back({other.start, effective(budget_after[k])});
-        other.start += effective(window_after[k]);
-        stack.push_back(std::move(other));
-      }
-      partial.applied = low;
-      partial.windows.push_back({partial.start, effective(budget_after[low])});
-      partial.start += effective(window_after[low]);
+std::vector<InvariantMonitor::Window> InvariantMonitor::schedule(uint64_t first, uint64_t end) const {
+  std::vector<Window> windows;
+  uint32_t budget = kResetBudget;
+  uint32_t window = kResetWindow;
+  size_t applied = 0;
+  for (uint64_t start = first; start <= end; start += effective(window)) {
+    while (applied < budget_writes_.size() && budget_writes_[applied].cycle + kBoundarySlack < start) {
+      if (budget_writes_[applied].window)
+        window = budget_writes_[applied].value;
+      else
+        budget = budget_writes_[applied].value;
+      applied++;
     }
-    out.push_back(std::move(partial.windows));
+    windows.push_back({start, effective(budget)});
   }
-  return true;
+  return windows;
 }
 
-bool InvariantMonitor::budget_holds(const std::vector<Window>& windows, int phase, std::string* detail,
-                                    uint64_t* full) const {
+bool InvariantMonitor::budget_holds(const std::vector<Window>& windows, std::string* detail, uint64_t* full) const {
   *full = 0;
   for (int sm = 0; sm < kCfg.num_sm; sm++) {
     size_t index = 0;
     int64_t current = -1;
     uint32_t count = 0;
     for (uint64_t when : received_[sm]) {
-      int64_t shifted = static_cast<int64_t>(when) - phase;
-      while (index < windows.size() && static_cast<int64_t>(windows[index].start) <= shifted) index++;
+      while (index < windows.size() && windows[index].start <= when) index++;
       int64_t window = static_cast<int64_t>(index) - 1;
       if (window != current) {
         current = window;
@@ -464,7 +432,8 @@ void InvariantMonitor::check_budget(uint64_t end) {
   if (!any) return;
   counts.budget_eras++;
 
-  // the first window starts Cfg.EpochCycles before the first advance of epoch_o
+  // the first window starts Cfg.EpochCycles before the first advance of epoch_o, and before that advance the
+  // ports do not show when the slice left reset
   std::vector<uint64_t> firsts;
   if (first_advance_) {
     firsts.push_back(first_advance_ - static_cast<uint64_t>(kCfg.epoch_cycles));
@@ -473,24 +442,13 @@ void InvariantMonitor::check_budget(uint64_t end) {
   }
   std::string failure;
   for (uint64_t first : firsts) {
-    std::vector<std::vector<Window>> candidates;
-    if (!schedules(first, end, candidates)) {
-      ERROR("budget: BUDGET and WINDOW writes near window boundaries leave more than %zu schedules, so the budget "
-            "check cannot decide",
-            kScheduleLimit);
+    std::string detail;
+    uint64_t full = 0;
+    if (budget_holds(schedule(first, end), &detail, &full)) {
+      counts.budget_windows_full += full;
       return;
     }
-    for (const auto& windows : candidates)
-      for (int phase = kFirstPhase; phase <= kLastPhase; phase++) {
-        std::string detail;
-        uint64_t full = 0;
-        if (budget_holds(windows, phase, &detail, &full)) {
-          counts.budget_windows_full += full;
-          return;
-        }
-        if (failure.empty() && phase == 0) failure = detail;
-      }
+    if (failure.empty()) failure = detail;
   }
-  ERROR("budget: %s, and no window phase from %d to %d cycles or register timing explains it", failure.c_str(),
-        kFirstPhase, kLastPhase);
+  ERROR("budget: %s", failure.c_str());
 }

@@ -132,8 +132,8 @@ class InvariantMonitor {
     uint32_t budget;
   };
   void check_budget(uint64_t end);
-  bool schedules(uint64_t first, uint64_t end, std::vector<std::vector<Window>>& out) const;
-  bool budget_holds(const std::vector<Window>& windows, int phase, std::string* detail, uint64_t* full) const;
+  std::vector<Window> schedule(uint64_t first, uint64_t end) const;
+  bool budget_holds(const std::vector<Window>& windows, std::string* detail, uint64_t* full) const;
 
   std::unordered_map<uint64_t, LineState> lines_;
   std::map<int, Open> open_;

@@ -81,6 +81,15 @@ bool expect_tracked(const Completion& read, const char* scenario) {
   return false;
 }
 
+bool spend_token(Tb& tb, int sm, int writer, uint32_t set, const char* name) {
+  uint64_t line = tb.fresh_line(set);
+  expect_tracked(do_load(tb, sm, line * kLineBytes), name);
+  tb.l1[writer]->store(line * kLineBytes, 0x1u, random_sector(tb.rng));
+  bool spent = tb.run_until([&] { return received_invalidation(tb, sm, line); }, 600, "the token to be spent");
+  tb.drain();
+  return spent;
+}
+
 bool received_invalidation(Tb& tb, int sm, uint64_t line, uint64_t after) {
   return tb.l1[sm]->receive_cycle(line, after) != 0;
 }

@@ -51,6 +51,9 @@ void ack_delay(Tb& tb, int sm, int cycles);
 // a read that must be delivered tracked for the scenario to mean anything
 bool expect_tracked(const Completion& read, const char* scenario);
 
+// sm spends its only token of the window on an invalidation of a line of its own
+bool spend_token(Tb& tb, int sm, int writer, uint32_t set, const char* name);
+
 // true once sm has received an invalidation of line at or after cycle after
 bool received_invalidation(Tb& tb, int sm, uint64_t line, uint64_t after = 0);
 

@@ -360,6 +360,56 @@ BXW_TEST(monitor_checks) {
          probe.answer(6, 1, 5 + 256 + 64 + 20);
          probe.monitor().finish(5000);
        }},
+      {"invalidations in the first and the last cycle of one window of BUDGET 1", 1,
+       [&](MonitorProbe& probe) {
+         probe.monitor().epoch_advanced(epoch + 5);
+         probe.monitor().register_write(0x02c, 1, 100);
+         probe.monitor().register_write(0x030, 64, 103);
+         probe.read(6, 1, line, 200);
+         probe.invalidate(6, line, 1, 5 + 256);
+         probe.ack(6, line, 1, 5 + 256 + 2);
+         probe.invalidate(6, line, 2, 5 + 256 + 63);
+         probe.answer(6, 1, 5 + 256 + 70);
+         probe.monitor().finish(5000);
+       }},
+      {"invalidations in the last cycle of a window and the first of the next", 0,
+       [&](MonitorProbe& probe) {
+         probe.monitor().epoch_advanced(epoch + 5);
+         probe.monitor().register_write(0x02c, 1, 100);
+         probe.monitor().register_write(0x030, 64, 103);
+         probe.read(6, 1, line, 200);
+         probe.invalidate(6, line, 1, 5 + 256 + 63);
+         probe.ack(6, line, 1, 5 + 256 + 64);
+         probe.invalidate(6, line, 2, 5 + 256 + 64);
+         probe.answer(6, 1, 5 + 256 + 70);
+         probe.monitor().finish(5000);
+       }},
+      {"a BUDGET write in the second last cycle of a window waits one more window", 1,
+       [&](MonitorProbe& probe) {
+         probe.monitor().epoch_advanced(epoch + 5);
+         probe.monitor().register_write(0x02c, 1, 100);
+         probe.monitor().register_write(0x030, 64, 103);
+         probe.monitor().register_write(0x02c, 2, 5 + 256 + 64 - 2);
+         probe.read(6, 1, line, 200);
+         probe.invalidate(6, line, 1, 5 + 256 + 64 + 1);
+         probe.ack(6, line, 1, 5 + 256 + 64 + 3);
+         probe.invalidate(6, line, 2, 5 + 256 + 64 + 10);
+         probe.answer(6, 1, 5 + 256 + 64 + 20);
+         probe.monitor().finish(5000);
+       }},
+      {"a BUDGET write in the third last cycle of a window takes effect at its end", 0,
+       [&](MonitorProbe& probe) {
+         probe.monitor().epoch_advanced(epoch + 5);
+         probe.monitor().register_write(0x02c, 1, 100);
+         probe.monitor().register_write(0x030, 64, 103);
+         probe.monitor().register_write(0x02c, 2, 5 + 256 + 64 - 3);
+         probe.read(6, 1, line, 200);
+         probe.invalidate(6, line, 1, 5 + 256 + 64 + 1);
+         probe.ack(6, line, 1, 5 + 256 + 64 + 3);
+         probe.invalidate(6, line, 2, 5 + 256 + 64 + 10);
+         probe.answer(6, 1, 5 + 256 + 64 + 20);
+         probe.monitor().finish(5000);
+       }},
   };
   for (const Case& check : cases) {
     Log::get().muted = true;

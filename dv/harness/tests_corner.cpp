@@ -127,7 +127,7 @@ BXW_TEST(corner_budget_miss_sharers) {
   if (!received) {
     ERROR("%s: no line of the set was evicted with an invalidation to sm1", name);
   } else {
-    if (received + 2 < boundary + window)
+    if (received < boundary + window)
       ERROR("%s: sm1 received the eviction @%llu, before its next window @%llu", name, (unsigned long long)received,
             (unsigned long long)(boundary + window));
     if (miss->done && (!acked || miss->result.first_valid <= acked))

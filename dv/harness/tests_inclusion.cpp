@@ -118,14 +118,22 @@ BXW_TEST(budget_throttle) {
   tb.hooks.pop_back();
   tb.drain(100000);
 
-  // the monitor checks every window against BUDGET; the share of windows that were full is reported
+  // 64-cycle windows from the first boundary with the new values, each invalidation at its cycle at the port
   uint64_t total = 0;
   uint64_t busiest = 0;
-  for (auto& cache : tb.l1) {
-    total += cache->invalidations;
+  for (int sm = 0; sm < kCfg.num_sm; sm++) {
+    L1& cache = *tb.l1[sm];
+    total += cache.invalidations;
     uint64_t after = 0;
-    for (uint64_t when : cache->invalidation_cycles)
-      if (when >= first) after++;
+    std::map<uint64_t, uint32_t> per_window;
+    for (uint64_t when : cache.invalidation_cycles) {
+      if (when < first) continue;
+      after++;
+      uint64_t index = (when - first) / window;
+      if (++per_window[index] == budget + 1)
+        ERROR("budget: sm%d received %u invalidations in the window from @%llu", sm, budget + 1,
+              (unsigned long long)(first + index * window));
+    }
     busiest = std::max(busiest, after);
   }
   if (total == 0) ERROR("budget test sent no invalidation");

@@ -6,20 +6,6 @@
 #include "log.h"
 #include "scenario.h"
 
-namespace {
-
-// sm spends its only token of the window on an invalidation of a line of its own
-bool spend_token(Tb& tb, int sm, int writer, uint32_t set, const char* name) {
-  uint64_t line = tb.fresh_line(set);
-  expect_tracked(do_load(tb, sm, line * kLineBytes), name);
-  tb.l1[writer]->store(line * kLineBytes, 0x1u, random_sector(tb.rng));
-  bool spent = tb.run_until([&] { return received_invalidation(tb, sm, line); }, 600, "the token to be spent");
-  tb.drain();
-  return spent;
-}
-
-}  // namespace
-
 BXW_TEST(review_r16_read_waits_for_job) {
   boot(tb);
   const char* name = "r16";

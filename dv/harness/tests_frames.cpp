@@ -1,0 +1,201 @@
+#include <algorithm>
+#include <memory>
+
+#include "log.h"
+#include "scenario.h"
+
+BXW_TEST(low_budget_prefers_unshared) {
+  boot(tb);
+  const char* name = "low budget";
+
+  // tokens never exceed BUDGET 256, so every sm is low on budget from here on
+  tb.apb_write(reg::kLowMark, 0xffff);
+
+  // a full set of lines that stores brought in, none with a sharer
+  uint32_t set = 410 % kCfg.sets;
+  std::vector<uint64_t> resident;
+  for (int way = 0; way < kCfg.ways; way++) {
+    resident.push_back(tb.fresh_line(set));
+    do_store(tb, 2, resident.back() * kLineBytes, 0xffffffffu, random_sector(tb.rng));
+  }
+
+  // one of them tracked by sm1
+  uint64_t shared = resident[static_cast<size_t>(kCfg.ways / 2)];
+  if (!expect_tracked(do_load(tb, 1, shared * kLineBytes + 32), name)) return;
+  uint64_t start = tb.cycle;
+
+  // store misses stream through the set, at most two waiting for a fill at a time
+  const int misses = 4 * kCfg.ways;
+  const int in_flight = 2;
+  std::vector<uint64_t> stream;
+  int issued = 0;
+  int answered = 0;
+  int waiting = 0;
+  int writer = 2;
+  tb.hooks.push_back([&] {
+    while (issued < misses && waiting < in_flight) {
+      uint64_t line = tb.fresh_line(set);
+      stream.push_back(line);
+      waiting++;
+      issued++;
+      writer = writer == kCfg.num_sm - 1 ? 2 : writer + 1;
+      tb.l1[writer]->store(line * kLineBytes + 32 * static_cast<uint64_t>(issued % kSectors), 0xffffffffu,
+                           random_sector(tb.rng), kScopeGpu, [&](const Completion&) {
+                             waiting--;
+                             answered++;
+                           });
+    }
+  });
+  tb.run_until([&] { return answered >= misses; }, 60000, "the store misses into the set");
+  tb.hooks.pop_back();
+  tb.drain();
+
+  // every miss replaced a line of the full set, and none may have been the shared one
+  int fetched = 0;
+  for (uint64_t line : stream)
+    if (tb.mem.first_ar(line, start)) fetched++;
+  if (fetched < misses) ERROR("%s: only %d of %d misses into the full set read memory", name, fetched, misses);
+  uint64_t evicted = tb.l1[1]->receive_cycle(shared, start);
+  if (evicted)
+    ERROR("%s: sm1 was invalidated @%llu for an eviction of its tracked line, while the set held %d lines without "
+          "sharers",
+          name, (unsigned long long)evicted, kCfg.ways - 1 - in_flight);
+  INFO("%s: %d misses replaced lines of set %u, the tracked line %s", name, fetched, set,
+       evicted ? "was evicted" : "stayed resident");
+  tb.apb_write(reg::kLowMark, 4);
+  finish(tb);
+}
+
+BXW_TEST(sector_miss_keeps_dirty) {
+  boot(tb);
+  const char* name = "sector miss";
+  for (int sm : {2, 3, 5}) tb.l1[sm]->settings.victim_fills = false;
+
+  // stores before the sector miss, stores and reads during its fill from soon after its AR to its held last
+  // beat, and a sector miss whose fill fails
+  enum Pass { kBefore, kBeforeOwn, kDuring, kReadDuring, kFailed };
+  struct Plan {
+    Pass pass;
+    int offset;
+  };
+  std::vector<Plan> plans = {{kBefore, 0},  {kBeforeOwn, 0},  {kDuring, 0},      {kDuring, 5},
+                             {kDuring, 20}, {kDuring, 80},    {kDuring, 200},    {kDuring, -1},
+                             {kReadDuring, 5}, {kReadDuring, -1}, {kFailed, 0}};
+  int early_acks = 0;
+  for (size_t index = 0; index < plans.size(); index++) {
+    const Plan& plan = plans[index];
+    bool held = plan.offset < 0;
+    uint64_t line = tb.fresh_line(static_cast<uint32_t>(420 + index) % kCfg.sets);
+    uint64_t base = line * kLineBytes;
+    set_forced_window(tb, 0, base, 12, true);
+
+    // a clean sector is read twice, and the hit drops it from the slice
+    do_load(tb, 2, base);
+    Completion hit = do_load(tb, 3, base);
+    if (hit.status == kStatusOk && !hit.hint) {
+      ERROR("%s: pass %zu: the exclusive hit on a clean sector was not hinted, so it was not dropped", name, index);
+      continue;
+    }
+
+    // sectors 1 and 2 made dirty with bytes that memory does not hold
+    Sector data[kSectors]{};
+    const uint32_t masks[kSectors] = {0, 0xffffffffu, 0x0ff00ff0u, 0};
+    for (int s = 1; s <= 2; s++) {
+      data[s] = random_sector(tb.rng);
+      for (int byte = 0; byte < kSectorBytes; byte++)
+        if (((masks[s] >> byte) & 1u) && tb.mem.read_byte(base + 32 * s + byte) == data[s].b[byte])
+          data[s].b[byte] ^= 0x5a;
+    }
+    auto first_store = tracker();
+    auto second_store = tracker();
+    auto store_dirty = [&] {
+      tb.l1[4]->store(base + 32, masks[1], data[1], kScopeGpu, handler_of(first_store));
+      tb.l1[4]->store(base + 64, masks[2], data[2], kScopeGpu, handler_of(second_store));
+    };
+    auto stored = [&] { return first_store->done && second_store->done; };
+    if (plan.pass != kDuring) {
+      store_dirty();
+      tb.run_until(stored, 4000, "the stores");
+    }
+
+    // the sector miss
+    uint64_t before = tb.cycle;
+    auto miss = tracker();
+    if (plan.pass == kFailed) {
+      tb.mem.fail_read(line);
+      tb.l1[5]->load(base, kScopeGpu, handler_of(miss), kAllowBusError);
+      tb.run_until([&] { return miss->done; }, 4000, "the failed sector miss");
+      if (miss->done && miss->result.status != kStatusBusError)
+        ERROR("%s: pass %zu: the sector miss with SLVERR was answered %s", name, index,
+              status_name(miss->result.status));
+    } else if (plan.pass == kBefore || plan.pass == kBeforeOwn) {
+      tb.l1[plan.pass == kBefore ? 5 : 4]->load(base, kScopeGpu, handler_of(miss));
+      tb.run_until([&] { return miss->done; }, 4000, "the sector miss");
+    } else {
+      if (held) {
+        tb.mem.hold_reads(line);
+      } else {
+        tb.mem.settings.fixed_latency = true;
+        tb.mem.settings.latency = 300;
+      }
+      tb.l1[5]->load(base, kScopeGpu, handler_of(miss));
+      if (held) {
+        tb.run_until([&] { return tb.mem.beats_left(line) == 1; }, 4000, "the fill to wait for its last beat");
+      } else {
+        tb.run_until([&] { return tb.mem.first_ar(line, before) != 0; }, 4000, "the AR of the sector miss");
+        tb.run(static_cast<uint64_t>(plan.offset));
+      }
+      std::vector<TrackerPtr> reads;
+      if (plan.pass == kDuring) {
+        store_dirty();
+      } else {
+        tb.l1[6]->acquire();
+        for (int sm : {4, 6}) {
+          reads.push_back(tracker());
+          tb.l1[sm]->load(base + 32, kScopeGpu, handler_of(reads.back()));
+        }
+      }
+      tb.run(30);
+      tb.mem.release_reads(line);
+      tb.run_until(
+          [&] {
+            for (const TrackerPtr& read : reads)
+              if (!read->done) return false;
+            return miss->done && stored();
+          },
+          4000, "the sector miss and the requests during its fill");
+      tb.mem.settings.fixed_latency = false;
+      uint64_t last = tb.mem.last_beat(line, before);
+      for (const TrackerPtr& read : reads)
+        if (read->done && read->result.status == kStatusOk && !same_bytes(read->result.data, data[1]))
+          ERROR("%s: pass %zu: a read of the dirty sector during the fill of the sector miss returned other bytes",
+                name, index);
+      if (plan.pass == kDuring) {
+        uint64_t accepted = std::max(first_store->result.accept, second_store->result.accept);
+        if (!accepted || !last || accepted >= last)
+          ERROR("%s: pass %zu: the stores were not accepted while the fill was in flight (accepted @%llu, last beat "
+                "@%llu)",
+                name, index, (unsigned long long)accepted, (unsigned long long)last);
+        if (first_store->result.first_valid < last) early_acks++;
+      }
+    }
+    if (!tb.mem.first_ar(line, before))
+      ERROR("%s: pass %zu: the read of the dropped sector did not go to memory, so no sector miss was reached", name,
+            index);
+
+    // the dirty bytes survive the fill, and a failed fill leaves the other sectors valid
+    uint64_t after = tb.cycle;
+    tb.l1[6]->acquire();
+    for (int s = 1; s < kSectors; s++) {
+      Completion seen = do_load(tb, 6, base + 32 * static_cast<uint64_t>(s));
+      if (seen.status == kStatusOk && !same_bytes(seen.data, data[s], masks[s]))
+        ERROR("%s: pass %zu: sector %d lost its stored bytes to the fill of the sector miss", name, index, s);
+    }
+    if (plan.pass == kFailed && tb.mem.first_ar(line, after))
+      ERROR("%s: pass %zu: a read of a sector that was valid before the failed fill went to memory @%llu", name,
+            index, (unsigned long long)tb.mem.first_ar(line, after));
+    tb.apb_write(reg::forced_ctrl(0), 0);
+  }
+  INFO("%s: %d stores during a fill were acknowledged before its last beat", name, early_acks);
+  finish(tb);
+}

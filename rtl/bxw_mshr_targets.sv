@@ -159,7 +159,6 @@ module bxw_mshr_targets
   logic    [          TargetIdWidth-1:0] seq_end_q;
   logic    [            MshrIdWidth-1:0] seq_index_q;
   logic    [          LineAddrWidth-1:0] seq_line_q;
-  logic    [                Sectors-1:0] seq_fill_sectors_q;
   record_t                               seq_record;
   logic                                  seq_read;
   logic                                  seq_read_ok;
@@ -175,7 +174,6 @@ module bxw_mshr_targets
   logic                                  s2_last_q;
   logic    [            MshrIdWidth-1:0] s2_index_q;
   logic    [          LineAddrWidth-1:0] s2_line_q;
-  logic    [                Sectors-1:0] s2_fill_sectors_q;
   op_t                                   target_op;
   req_t                                  target_req;
 
@@ -509,9 +507,8 @@ module bxw_mshr_targets
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q && s1_targets_q) begin
-      seq_word_q         <= word_rdata;
-      seq_line_q         <= info_line_i;
-      seq_fill_sectors_q <= info_fill_sectors_i;
+      seq_word_q <= word_rdata;
+      seq_line_q <= info_line_i;
     end
   end
 
@@ -530,35 +527,33 @@ module bxw_mshr_targets
 
   always_ff @(posedge clk_i) begin
     if (seq_emit) begin
-      s2_record_q       <= seq_record;
-      s2_line_q         <= seq_line_q;
-      s2_fill_sectors_q <= seq_fill_sectors_q;
+      s2_record_q <= seq_record;
+      s2_line_q   <= seq_line_q;
     end
   end
 
   always_comb begin
-    target_req             = '0;
-    target_req.kind        = s2_record_q.target.kind;
-    target_req.scope       = s2_record_q.target.scope;
-    target_req.sm          = s2_record_q.target.sm;
-    target_req.tag         = s2_record_q.target.tag;
-    target_req.addr        = {s2_line_q, s2_record_q.target.sector, s2_record_q.target.offset};
-    target_req.mask        = s2_record_q.target.mask;
-    target_req.data        = s2_record_q.store_data ? pool_rdata : '0;
-    target_req.amo_op      = s2_record_q.target.amo_op;
-    target_req.amo_size    = s2_record_q.target.amo_size;
+    target_req          = '0;
+    target_req.kind     = s2_record_q.target.kind;
+    target_req.scope    = s2_record_q.target.scope;
+    target_req.sm       = s2_record_q.target.sm;
+    target_req.tag      = s2_record_q.target.tag;
+    target_req.addr     = {s2_line_q, s2_record_q.target.sector, s2_record_q.target.offset};
+    target_req.mask     = s2_record_q.target.mask;
+    target_req.data     = s2_record_q.store_data ? pool_rdata : '0;
+    target_req.amo_op   = s2_record_q.target.amo_op;
+    target_req.amo_size = s2_record_q.target.amo_size;
 
-    target_op              = '0;
-    target_op.src          = SrcMshr;
-    target_op.op_type      = OpTarget;
-    target_op.req          = target_req;
-    target_op.line         = s2_line_q;
-    target_op.set          = set_hash(Cfg, s2_line_q);
-    target_op.credit       = s2_record_q.target.credit;
-    target_op.mshr         = MaxMshrIdWidth'(s2_index_q);
-    target_op.last         = s2_last_q;
-    target_op.fill_sectors = s2_fill_sectors_q;
-    target_op.pool         = s2_record_q.target.pool;
+    target_op           = '0;
+    target_op.src       = SrcMshr;
+    target_op.op_type   = OpTarget;
+    target_op.req       = target_req;
+    target_op.line      = s2_line_q;
+    target_op.set       = set_hash(Cfg, s2_line_q);
+    target_op.credit    = s2_record_q.target.credit;
+    target_op.mshr      = MaxMshrIdWidth'(s2_index_q);
+    target_op.last      = s2_last_q;
+    target_op.pool      = s2_record_q.target.pool;
   end
 
   // output queues; credits count the operations already launched toward them

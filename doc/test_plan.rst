@@ -491,6 +491,18 @@ Tests
        fail the fill. The stored bytes must be read back after an acquire, and
        after the failed fill the other sectors must still hit
      - Exclusive reads; Errors (fill)
+   * - ``sector_miss_keeps_clean_newer``
+     - In a forced exclusive window a line is filled whole, system-scope
+       reads check that every sector hits, and a hit drops sector 0. A
+       system-scope store to sector 1 gets SLVERR on its write-through, so
+       sector 1 is clean and newer than memory. Sector 0 is then read again,
+       which must go to memory. Sector 1 is read by two SMs during the fill
+       (soon after its AR and at its held last beat), or stored only while
+       the fill waits for its last beat. The store must get
+       ``StatusBusError``, and every read of sector 1 must return the stored
+       bytes and hit. The reference model holds the failed write-through as
+       performed while the test keeps the line resident
+     - Errors (write-through); Exclusive reads; Ordering
    * - ``review_r22_window_phase``
      - ``BUDGET`` 1 and ``WINDOW`` 64. Pairs of stores to two lines that SM 1
        holds tracked are timed until the first invalidation of a pair has been
@@ -702,7 +714,9 @@ adaptive region. The reference model checks values, not causality across lines, 
 published by one SM and acquired by another is checked only through the rule
 that no SM observes a store while another holds an older tracked copy. A
 write-through that fails on AXI and a system-scope atomic that fails are
-treated as possibly performed. After a write-back error the lost line is
-left out of the value checks. The final image is taken after evicting by
+treated as possibly performed, because the line may be evicted afterwards. A
+test that keeps such a line resident tells the reference model so, and loads
+up to that point must then see the failed write-through. After a write-back
+error the lost line is left out of the value checks. The final image is taken after evicting by
 conflicting reads, so it depends on the replacement policy evicting every
 line within six rounds of twice the associativity.

@@ -485,7 +485,7 @@ void L1::handle_response(const Response& response, uint64_t cycle) {
         if (on_write_ack) on_write_ack(sm_, pending.write);
       } else if (request.scope == kScopeSystem && response.status == kStatusBusError) {
         // performed in the slice, but memory may keep the old bytes
-        ref_.mark_uncertain(pending.write);
+        ref_.mark_uncertain(pending.write, cycle);
       } else {
         // the own copy took the bytes at issue, but the store was not performed
         ref_.ack_write(pending.write, cycle, false);

@@ -425,6 +425,11 @@ bool RefModel::check_load(const Load& load) {
   const std::vector<int>& ids = found == sector_writes_.end() ? none : found->second;
   uint64_t sector_base = load.sector * kSectorBytes;
   bool ok = true;
+  auto resident = [&](const Write& write) {
+    return write.uncertain && write.response != kNever && load.end <= write.resident_until;
+  };
+  auto uncertain = [&](const Write& write) { return write.uncertain && !resident(write); };
+  auto ack_of = [&](const Write& write) { return resident(write) ? write.response : write.ack; };
   for (int byte = 0; byte < kSectorBytes; byte++) {
     if (unknown_granules_.count((sector_base + byte) & ~uint64_t{7})) continue;
     // the newest write this load must not see past
@@ -432,8 +437,8 @@ bool RefModel::check_load(const Load& load) {
     bool superseded_base = false;
     for (int id : ids) {
       const Write& write = writes_[id];
-      if (write.failed || write.uncertain || !((write.mask >> byte) & 1u)) continue;
-      bool acquired = write.ack != kNever && write.ack < load.acquire;
+      if (write.failed || uncertain(write) || !((write.mask >> byte) & 1u)) continue;
+      bool acquired = ack_of(write) != kNever && ack_of(write) < load.acquire;
       bool own_earlier = write.sm == load.sm && write.seq < load.seq;
       if (acquired || own_earlier) {
         superseded_base = true;
@@ -448,7 +453,7 @@ bool RefModel::check_load(const Load& load) {
       bool visible = write.sm == load.sm ? write.seq < load.seq : write.accept < load.end;
       if (write.sm == -2) visible = write.accept < load.end;
       if (!visible) continue;
-      if (!write.uncertain && write.ack != kNever && write.ack < threshold) continue;
+      if (!uncertain(write) && ack_of(write) != kNever && ack_of(write) < threshold) continue;
       if (write.data.b[byte] == value) permitted = true;
     }
     checked_bytes++;

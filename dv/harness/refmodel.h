@@ -30,6 +30,9 @@ class RefModel {
     bool uncertain = false;
     bool failed = false;
     int atomic = -1;
+    // response of a failed write-through, and the cycle up to which a test keeps its line resident
+    uint64_t response = kNever;
+    uint64_t resident_until = 0;
   };
 
   struct Load {
@@ -62,7 +65,15 @@ class RefModel {
   int begin_write(int sm, uint64_t seq, uint64_t sector, uint32_t mask, const Sector& data);
   void accept_write(int id, uint64_t cycle) { writes_[id].accept = cycle; }
   void ack_write(int id, uint64_t cycle, bool ok);
-  void mark_uncertain(int id) { writes_[id].uncertain = true; writes_[id].failed = false; }
+  void mark_uncertain(int id, uint64_t cycle) {
+    writes_[id].uncertain = true;
+    writes_[id].failed = false;
+    writes_[id].response = cycle;
+  }
+
+  // a failed write-through stays performed in the slice until its line is evicted, so loads that end
+  // while a test keeps the line resident must see it as acknowledged at its response
+  void keep_in_slice(int id, uint64_t until) { writes_[id].resident_until = until; }
   void host_write(uint64_t cycle, uint64_t addr, const uint8_t* bytes, int count);
 
   int begin_atomic(int sm, uint64_t seq, uint64_t addr, int op, int size, uint64_t operand,

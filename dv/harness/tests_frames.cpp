@@ -199,3 +199,131 @@ BXW_TEST(sector_miss_keeps_dirty) {
   INFO("%s: %d stores during a fill were acknowledged before its last beat", name, early_acks);
   finish(tb);
 }
+
+BXW_TEST(sector_miss_keeps_clean_newer) {
+  boot(tb);
+  const char* name = "clean newer";
+  for (int sm = 0; sm < kCfg.num_sm; sm++) tb.l1[sm]->settings.victim_fills = false;
+
+  // the clean sector is read after the fill of the sector miss, or during it soon after its AR or at
+  // its held last beat, and in the last pass it is stored while the fill waits for its last beat
+  enum Pass { kAfter, kEarly, kHeld, kStoreDuring };
+  for (Pass pass : {kAfter, kEarly, kHeld, kStoreDuring}) {
+    uint64_t line = tb.fresh_line(static_cast<uint32_t>(440 + pass) % kCfg.sets);
+    uint64_t base = line * kLineBytes;
+    set_forced_window(tb, 0, base, 12, true);
+
+    // the line comes in whole, and system-scope reads of the other sectors hit without dropping them
+    uint64_t start = tb.cycle;
+    do_load(tb, 2, base, kScopeSystem);
+    uint64_t filled = tb.cycle;
+    for (int s = 1; s < kSectors; s++) do_load(tb, 2, base + 32 * static_cast<uint64_t>(s), kScopeSystem);
+    if (!tb.mem.first_ar(line, start) || tb.mem.first_ar(line, filled)) {
+      ERROR("%s: pass %d: the line was not made resident by one fill with every sector valid", name, pass);
+      continue;
+    }
+
+    // an exclusive hit drops sector 0
+    Completion hit = do_load(tb, 3, base);
+    if (hit.status == kStatusOk && !hit.hint) {
+      ERROR("%s: pass %d: the exclusive hit on clean sector 0 was not hinted, so it was not dropped", name, pass);
+      continue;
+    }
+
+    // a system-scope store to sector 1 whose write-through fails
+    Sector stored = random_sector(tb.rng);
+    for (int byte = 0; byte < kSectorBytes; byte++)
+      if (tb.mem.read_byte(base + 32 + byte) == stored.b[byte]) stored.b[byte] ^= 0x5a;
+    int write = -1;
+    auto store = tracker();
+    auto issue_store = [&] {
+      tb.mem.fail_write(line);
+      write = static_cast<int>(tb.ref.write_count());
+      tb.l1[4]->store(base + 32, 0xffffffffu, stored, kScopeSystem, handler_of(store), kAllowBusError);
+    };
+    auto check_store = [&] {
+      if (!store->done) return false;
+      if (tb.ref.write(write).sm != 4 || tb.ref.write(write).sector != (base + 32) / kSectorBytes) {
+        ERROR("%s: pass %d: the store was not the write the reference model recorded next", name, pass);
+        return false;
+      }
+      if (store->result.status != kStatusBusError)
+        ERROR("%s: pass %d: the system-scope store whose write-through got SLVERR was answered %s", name, pass,
+              status_name(store->result.status));
+      if (tb.mem.pending_write_errors())
+        ERROR("%s: pass %d: the store was acknowledged without a write-through taking the SLVERR", name, pass);
+      return true;
+    };
+    if (pass != kStoreDuring) {
+      issue_store();
+      tb.run_until([&] { return store->done; }, 4000, "the system-scope store");
+      if (!check_store()) continue;
+    }
+
+    // the sector miss, with reads of sector 1 while its fill is in flight
+    uint64_t before = tb.cycle;
+    auto miss = tracker();
+    std::vector<TrackerPtr> reads;
+    if (pass == kHeld || pass == kStoreDuring) {
+      tb.mem.hold_reads(line);
+    } else if (pass == kEarly) {
+      tb.mem.settings.fixed_latency = true;
+      tb.mem.settings.latency = 300;
+    }
+    tb.l1[5]->load(base, kScopeGpu, handler_of(miss));
+    if (pass == kHeld || pass == kStoreDuring)
+      tb.run_until([&] { return tb.mem.beats_left(line) == 1; }, 4000, "the fill to wait for its last beat");
+    else
+      tb.run_until([&] { return tb.mem.first_ar(line, before) != 0; }, 4000, "the AR of the sector miss");
+    if (pass == kStoreDuring) {
+      tb.run(5);
+      issue_store();
+      tb.run(30);
+      tb.mem.release_reads(line);
+    } else if (pass != kAfter) {
+      tb.run(5);
+      for (int sm : {6, 7}) {
+        tb.l1[sm]->acquire();
+        reads.push_back(tracker());
+        tb.l1[sm]->load(base + 32, kScopeGpu, handler_of(reads.back()));
+      }
+      tb.run(30);
+      tb.mem.release_reads(line);
+    }
+    tb.run_until(
+        [&] {
+          for (const TrackerPtr& read : reads)
+            if (!read->done) return false;
+          return miss->done && store->done;
+        },
+        4000, "the sector miss and the requests during its fill");
+    if (pass == kStoreDuring && !check_store()) continue;
+    tb.mem.settings.fixed_latency = false;
+    if (!tb.mem.first_ar(line, before))
+      ERROR("%s: pass %d: the read of the dropped sector 0 did not go to memory, so no sector miss was reached", name,
+            pass);
+    uint64_t last = tb.mem.last_beat(line, before);
+    for (const TrackerPtr& read : reads) {
+      if (!read->done || read->result.status != kStatusOk) continue;
+      if (!last || read->result.accept >= last)
+        ERROR("%s: pass %d: a read of sector 1 was not accepted while the fill was in flight", name, pass);
+      if (!same_bytes(read->result.data, stored))
+        ERROR("%s: pass %d: a read of sector 1 during the fill returned other bytes than the failed write-through",
+              name, pass);
+    }
+
+    // sector 1 still holds the stored bytes, which memory never took
+    uint64_t after = tb.cycle;
+    tb.l1[1]->acquire();
+    Completion seen = do_load(tb, 1, base + 32);
+    if (tb.mem.first_ar(line, after))
+      ERROR("%s: pass %d: the read of sector 1 went to memory @%llu, so the line was not kept resident", name, pass,
+            (unsigned long long)tb.mem.first_ar(line, after));
+    else if (seen.status == kStatusOk && !same_bytes(seen.data, stored))
+      ERROR("%s: pass %d: sector 1 lost the bytes of the failed write-through to the fill of the sector miss", name,
+            pass);
+    tb.ref.keep_in_slice(write, tb.cycle);
+    tb.apb_write(reg::forced_ctrl(0), 0);
+  }
+  finish(tb);
+}

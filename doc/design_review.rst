@@ -34,7 +34,9 @@ suite, listed as a known issue.
      - T2 forwards from registered words only, T3 takes its word from the T4
        register, T2 holds one cycle after a retag of its set, and the freeze
        comes from registered almost-full flags.
-     - ``make synth`` on the large build: the T2 result registers have no T3 decision among their sources
+     - ``make synth`` on the large build: the T2 result registers have no
+       T3 decision among their sources, and no path misses the clock (worst
+       +12.3 ps before buffering)
    * - R3
      - Two reads and a store wait on one absent sector in an exclusive region.
        The first replayed read drops the clean sector and the others bounce,
@@ -123,7 +125,8 @@ suite, listed as a known issue.
        set hash may not fit one cycle.
      - Timing
      - The ingress may take two stages within the hit-latency budget.
-     - ``make synth`` on the large build: the two-stage arbitration meets the clock
+     - ``make synth`` on the large build: the two-stage arbitration meets the
+       clock
    * - R16
      - SM1 holds X tracked with no tokens left. SM0 stores X, SM2 reads the
        new X untracked, then publishes a flag that SM1 acquires. SM1 still

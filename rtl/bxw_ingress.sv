@@ -23,6 +23,8 @@ module bxw_ingress
     input op_t                          replay_op_i,
     input logic                         retire_i,
     input logic [CreditReturnWidth-1:0] credit_return_i,
+    input logic                         fill_error_i,
+    input logic [    LineAddrWidth-1:0] fill_error_line_i,
 
     // replay queue contents
     output logic                     replay_entry_valid_o[Cfg.ReplayDepth],
@@ -149,20 +151,22 @@ module bxw_ingress
   bxw_ingress_replay #(
       .Cfg(Cfg)
   ) u_replay (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .push_i         (replay_valid_i),
-      .push_op_i      (replay_op_i),
-      .unblock_i      (unblock_i),
-      .head_valid_o   (replay_head_valid),
-      .head_op_o      (replay_head_op),
-      .pop_i          (take_replay),
-      .entry_valid_o  (replay_entry_valid_o),
-      .entry_line_o   (replay_entry_line_o),
-      .entry_seq_o    (replay_entry_seq_o),
-      .count_o        (replay_count),
-      .waiting_o      (replay_waiting_o),
-      .evict_waiting_o(evict_waiting_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (replay_valid_i),
+      .push_op_i        (replay_op_i),
+      .unblock_i        (unblock_i),
+      .fill_error_i     (fill_error_i),
+      .fill_error_line_i(fill_error_line_i),
+      .head_valid_o     (replay_head_valid),
+      .head_op_o        (replay_head_op),
+      .pop_i            (take_replay),
+      .entry_valid_o    (replay_entry_valid_o),
+      .entry_line_o     (replay_entry_line_o),
+      .entry_seq_o      (replay_entry_seq_o),
+      .count_o          (replay_count),
+      .waiting_o        (replay_waiting_o),
+      .evict_waiting_o  (evict_waiting_o)
   );
 
   // a new request enters only while the free replay entries cover every
@@ -234,9 +238,11 @@ module bxw_ingress
 
   always_ff @(posedge clk_i) begin
     if (take_replay) begin
-      issue_op_q <= reissue_op;
+      issue_op_q <= fill_error_mark(reissue_op, fill_error_i, fill_error_line_i);
     end else if (take_new) begin
       issue_op_q <= new_op;
+    end else if (fill_error_i) begin
+      issue_op_q <= fill_error_mark(issue_op_q, 1'b1, fill_error_line_i);
     end
   end
 
@@ -306,8 +312,15 @@ module bxw_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_stalled |=> issue_valid_o)
   else $error("bxw_ingress: issued operation withdrawn before it was taken");
 
+  // a failed fill may mark the waiting operation, and nothing else changes
+  op_t issue_op_marked;
+
+  assign issue_op_marked = fill_error_mark(issue_op_o, fill_error_i, fill_error_line_i);
+
   issue_stable_until_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_stalled |=> $stable(issue_op_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_stalled |=> issue_op_o == $past(
+      issue_op_marked
+  ))
   else $error("bxw_ingress: issued operation changed before it was taken");
 
   replays_leave_first :

@@ -16,6 +16,10 @@ module bxw_ingress_replay
     // release events from the mshr unit
     input logic unblock_i,
 
+    // failed fill of a line
+    input logic                     fill_error_i,
+    input logic [LineAddrWidth-1:0] fill_error_line_i,
+
     // released head
     output logic head_valid_o,
     output op_t  head_op_o,
@@ -97,6 +101,8 @@ module bxw_ingress_replay
     always_ff @(posedge clk_i) begin
       if (push_i && tail_q == PointerWidth'(e)) begin
         storage[e] <= push_op_i;
+      end else if (fill_error_i) begin
+        storage[e] <= fill_error_mark(storage[e], 1'b1, fill_error_line_i);
       end
     end
   end
@@ -158,6 +164,11 @@ module bxw_ingress_replay
       evict_entries[e] = valid_q[e] && storage[e].replay_wait == WaitEvictJob;
     end
   end
+
+  // a push comes from T3, which holds the failed fill-done pass, so it needs no mark
+  no_push_beside_fill_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_error_i |-> !push_i)
+  else $error("bxw_ingress: replay pushed in the cycle of a failed fill");
 
   no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (32'(count_q) < Depth))

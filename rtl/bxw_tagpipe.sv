@@ -36,6 +36,8 @@ module bxw_tagpipe
     output logic                        retire_o,
     output logic                        unblock_o,
     output logic [CreditCountWidth-1:0] credit_return_o,
+    output logic                        fill_error_o,
+    output logic [   LineAddrWidth-1:0] fill_error_line_o,
     input  logic                        replay_entry_valid_i[Cfg.ReplayDepth],
     input  logic [   LineAddrWidth-1:0] replay_entry_line_i [Cfg.ReplayDepth],
     input  logic [        SeqWidth-1:0] replay_entry_seq_i  [Cfg.ReplayDepth],
@@ -365,7 +367,9 @@ module bxw_tagpipe
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      t2_op_q <= accept_op;
+      t2_op_q <= fill_error_mark(accept_op, fill_error_o, fill_error_line_o);
+    end else if (fill_error_o) begin
+      t2_op_q <= fill_error_mark(t2_op_q, 1'b1, fill_error_line_o);
     end
     if (!t2_move) begin
       t2_saved_word_q <= t2_word;
@@ -810,6 +814,10 @@ module bxw_tagpipe
 
   assign unblock_o = unblock_q;
 
+  // failed fill, marks the stores that waited for it
+  assign fill_error_o = t3_fire && t3_op_q.op_type == OpFillDone && t3_op_q.error;
+  assign fill_error_line_o = t3_op_q.line;
+
 `ifndef SYNTHESIS
   function automatic logic tags_unique(set_word_t word);
     for (int first = 0; first < Cfg.Ways; first++) begin
@@ -912,6 +920,12 @@ module bxw_tagpipe
     replay_valid_o || alloc_valid_o || append_valid_o |-> retire_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid_o || mark_valid_o || share_update_valid_o |-> t3_fire);
+
+  // only T2 and the ingress are marked, which holds because a failed fill-done pass retags
+  fill_error_holds_same_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_error_o && t2_valid_q && t2_op_q.line == fill_error_line_o |-> !t2_move)
+  else $error("bxw_tagpipe: op of a failed line left T2 beside its fill-done pass");
 `endif
 
 endmodule

@@ -168,6 +168,7 @@ module bxw_tagpipe_decide
   logic                              system_atomic;
   logic                              remove_create;
   logic                              remove_dirty;
+  logic                              fill_failed;
 
   // op classes
   assign req = op_i.req;
@@ -212,6 +213,7 @@ module bxw_tagpipe_decide
   assign system_atomic = request && atomic && system;
   assign remove_create = line_hit_i && |hit_state.sharers && !own_job_live_i;
   assign remove_dirty = line_hit_i && |hit_state.sector_dirty;
+  assign fill_failed = system_store && op_i.fill_failed;
 
   // victim fills
   assign resident_fill_ok = !hit_state.sector_valid[sector];
@@ -239,6 +241,8 @@ module bxw_tagpipe_decide
           end else if (older_replay_i) begin
             outcome = OutcomeReplay;
             replay_wait_o = WaitOrder;
+          end else if (fill_failed) begin
+            outcome = OutcomeRespond;
           end else if (mshr_live_i) begin
             outcome = append_ok_i ? OutcomeAppend : OutcomeReplay;
           end else if (system_atomic) begin
@@ -459,6 +463,8 @@ module bxw_tagpipe_decide
       OutcomeRespond: begin
         if (bad_i) begin
           response.status = StatusBadRequest;
+        end else if (fill_failed) begin
+          response.status = StatusBusError;
         end
       end
       OutcomeAccess: begin
@@ -557,7 +563,7 @@ module bxw_tagpipe_decide
 
   // monitor update and store filter
   assign share_update_valid_o = fire_i && access_i && outcome != OutcomeReplay &&
-                                outcome != OutcomeFetch;
+                                outcome != OutcomeFetch && outcome != OutcomeRespond;
   assign mark_valid_o = fire_i && ((outcome == OutcomeAccess && write) || outcome == OutcomeRemove);
 
   // events
@@ -565,7 +571,8 @@ module bxw_tagpipe_decide
     events_o = '0;
     events_o.hit = fire_i && request && outcome == OutcomeAccess && !op_i.fill_waited;
     events_o.miss = fire_i && request && (outcome == OutcomeAllocate || outcome == OutcomeAppend ||
-                                          (outcome == OutcomeAccess && op_i.fill_waited));
+                                          (outcome == OutcomeAccess && op_i.fill_waited) ||
+                                          (outcome == OutcomeRespond && fill_failed));
     events_o.victim_kept = fire_i && outcome == OutcomeKeep;
     events_o.victim_dropped = fire_i && victim_fill_i && outcome == OutcomeRespond;
   end

@@ -122,6 +122,8 @@ module bxw_top
   op_t                                  inject_op;
   logic                                 unblock;
   logic                                 tagpipe_unblock;
+  logic                                 fill_error;
+  logic         [    LineAddrWidth-1:0] fill_error_line;
   logic                                 mshr_unblock;
   logic         [    LineAddrWidth-1:0] cam_line;
   logic                                 cam_hit;
@@ -326,6 +328,8 @@ module bxw_top
       .replay_op_i         (replay_op),
       .retire_i            (retire),
       .credit_return_i     (credit_return),
+      .fill_error_i        (fill_error),
+      .fill_error_line_i   (fill_error_line),
       .replay_entry_valid_o(replay_entry_valid),
       .replay_entry_line_o (replay_entry_line),
       .replay_entry_seq_o  (replay_entry_seq),
@@ -354,6 +358,8 @@ module bxw_top
       .retire_o             (retire),
       .unblock_o            (tagpipe_unblock),
       .credit_return_o      (tagpipe_credit_return),
+      .fill_error_o         (fill_error),
+      .fill_error_line_o    (fill_error_line),
       .replay_entry_valid_i (replay_entry_valid),
       .replay_entry_line_i  (replay_entry_line),
       .replay_entry_seq_i   (replay_entry_seq),

@@ -273,6 +273,7 @@ package bxw_pkg;
     logic [SeqWidth-1:0]       seq;
     logic                      credit;
     logic                      fill_waited;
+    logic                      fill_failed;
     logic [MaxMshrIdWidth-1:0] mshr;
     logic                      last;
     logic                      error;
@@ -463,6 +464,16 @@ package bxw_pkg;
     end
     folded = (set ^ folded) & MaxSetIdWidth'((1 << bits) - 1);
     return upper | LineAddrWidth'(folded);
+  endfunction
+
+  // a failed fill of the line answers a system-scope store that waited for it
+  function automatic op_t fill_error_mark(op_t op, logic fill_error,
+                                          logic [LineAddrWidth-1:0] line);
+    if (fill_error && op.op_type == OpRequest && op.req.kind == ReqWrite &&
+        op.req.scope == ScopeSystem && op.fill_waited && op.line == line) begin
+      op.fill_failed = 1'b1;
+    end
+    return op;
   endfunction
 
   // register map

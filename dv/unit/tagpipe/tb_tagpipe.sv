@@ -41,6 +41,8 @@ module tb_tagpipe;
   logic retire;
   logic unblock;
   logic [5:0] credit_return;
+  logic fill_error;
+  logic [LineAddrWidth-1:0] fill_error_line;
   logic replay_entry_valid[Cfg.ReplayDepth];
   logic [LineAddrWidth-1:0] replay_entry_line[Cfg.ReplayDepth];
   logic [SeqWidth-1:0] replay_entry_seq[Cfg.ReplayDepth];
@@ -128,6 +130,8 @@ module tb_tagpipe;
       .retire_o             (retire),
       .unblock_o            (unblock),
       .credit_return_o      (credit_return),
+      .fill_error_o         (fill_error),
+      .fill_error_line_o    (fill_error_line),
       .replay_entry_valid_i (replay_entry_valid),
       .replay_entry_line_i  (replay_entry_line),
       .replay_entry_seq_i   (replay_entry_seq),
@@ -321,6 +325,7 @@ module tb_tagpipe;
   int appends_seen;
   int hits_seen;
   int fill_errors_seen;
+  int fill_failed_answered;
   int tracked_seen;
   int hinted_seen;
   int sectors_dropped;
@@ -364,6 +369,8 @@ module tb_tagpipe;
     logic                      retire;
     logic                      unblock;
     logic [5:0]                credit;
+    logic                      fill_error;
+    logic [LineAddrWidth-1:0]  fill_error_line;
     logic                      alloc_valid;
     mshr_alloc_t               alloc;
     logic                      append_valid;
@@ -651,6 +658,11 @@ module tb_tagpipe;
         (req.amo_op == AmoFadd && req.amo_size == AmoSize64);
   endfunction
 
+  function automatic bit waits_for_failed_fill(op_t op, logic [LineAddrWidth-1:0] line);
+    return op.op_type == OpRequest && op.req.scope == ScopeSystem && op.req.kind == ReqWrite &&
+        op.fill_waited && op.line == line;
+  endfunction
+
   function automatic bit is_write(req_kind_e kind);
     return kind == ReqWrite || kind == ReqAtomic;
   endfunction
@@ -767,7 +779,9 @@ module tb_tagpipe;
     op.set = MaxSetIdWidth'(m_set[index]);
     op.mshr = MaxMshrIdWidth'(index);
     op.fill_sectors = m_fill[index];
-    op.error = !directed && $urandom_range(19) == 0;
+    // a fetch for system-scope stores has no targets and fails more often, so that the stores
+    // waiting for it are answered in both builds
+    op.error = !directed && $urandom_range(m_targets[index].size() == 0 ? 3 : 19) == 0;
     slot = 0;
     stop = 1'b0;
     m_remaining[index].delete();
@@ -1281,8 +1295,8 @@ module tb_tagpipe;
         WaitEvictJob: needed = evict_cause;
         default:      needed = mshr_cause;
       endcase
-      expect_true(needed || fetch, $sformatf("%s: replay for %s without that cause", name,
-                                             reason.name()));
+      expect_true(needed || fetch, $sformatf(
+                  "%s: replay for %s without that cause", name, reason.name()));
       expect_true(!line_queued(op) || reason == WaitOrder, {
                   name, ": replay behind an older one of its line not marked as order"});
       replay_reasons[reason]++;
@@ -1294,6 +1308,9 @@ module tb_tagpipe;
           s.replay_op.fill_waited ==
               (op.fill_waited || fetch || (system && index >= 0 && !m_closed[index])),
           {name, ": replay op fill wait"});
+      expect_true(s.replay_op.fill_failed == op.fill_failed, {name, ": replay op fill failure"});
+      expect_true(!(system_store && op.fill_failed) || reason == WaitOrder, {
+                  name, ": store of a failed fill replayed for a resource"});
       replays.push_back('{op: s.replay_op, ready: cycle + $urandom_range(3, 12)});
       replays_seen++;
       if (!fetch) begin
@@ -1313,6 +1330,24 @@ module tb_tagpipe;
     end
 
     expect_true(!line_queued(op), {name, ": passed an older replay of its line"});
+
+    // answered with a bus error, performed nowhere
+    if (system_store && op.fill_failed) begin
+      expect_true(s.cmd_valid && s.cmd.cmd == DataRespond && !s.cmd.hold, {
+                  name, ": expected a respond command for a failed fill"});
+      expect_true(
+          s.cmd.rsp.status == StatusBusError && s.cmd.rsp.kind == RspWriteAck &&
+                      s.cmd.rsp.tag == op.req.tag && s.cmd.sm == op.req.sm,
+          {name, ": response to a failed fill"});
+      expect_true(s.credit == 6'(op.credit), {name, ": credit on a failed fill"});
+      expect_true(
+          !s.alloc_valid && !s.append_valid && !s.job_valid && !s.mark_valid && !s.update_valid &&
+              !s.through_valid && s.events.miss && !s.events.hit,
+          {name, ": a store of a failed fill performed"});
+      fill_failed_answered++;
+      answered++;
+      return;
+    end
     expect_true(fetch ? !s.update_valid : s.update_valid && s.update_sm == op.req.sm, {
                 name, ": monitor update"});
     expect_true(!s.through_valid || (way >= 0 && system_store), {name, ": write-through"});
@@ -1632,6 +1667,8 @@ module tb_tagpipe;
       expect_true(live_job(op.line) < 0, {name, ": fill-done with a live job"});
       expect_true(!s.job_valid && !s.mark_valid, {name, ": fill-done side effects"});
       expect_true(s.credit == (op.error ? 6'(credits) : 6'd0), {name, ": credit"});
+      expect_true(s.fill_error == op.error && (!op.error || s.fill_error_line == op.line), {
+                  name, ": failed fill line"});
       answered += descriptor_count(op.req.data);
       if (op.error) begin
         fill_errors_seen++;
@@ -1709,7 +1746,7 @@ module tb_tagpipe;
       expect_true(
           !s.cmd_valid && !s.alloc_valid && !s.append_valid && !s.replay_valid &&
                   !s.free_valid && !s.retire && s.credit == 0 && !s.job_valid &&
-                  !s.mark_valid && !s.update_valid && s.events == '0,
+                  !s.mark_valid && !s.update_valid && s.events == '0 && !s.fill_error,
           "output without an op leaving T3");
     end
     unblock_expected = replay_left;
@@ -1758,6 +1795,20 @@ module tb_tagpipe;
       end
     end
     while (gone.size() > 0 && gone[0].removed + StallLimit < cycle) void'(gone.pop_front());
+
+    // a failed fill answers every system-scope store of its line that waited for a fill
+    if (s.fill_error) begin
+      foreach (inflight[i]) begin
+        if (waits_for_failed_fill(inflight[i].op, s.fill_error_line)) begin
+          inflight[i].op.fill_failed = 1'b1;
+        end
+      end
+      foreach (replays[i]) begin
+        if (waits_for_failed_fill(replays[i].op, s.fill_error_line)) begin
+          replays[i].op.fill_failed = 1'b1;
+        end
+      end
+    end
 
     jobs_advance();
     for (int i = 0; i < TrackerSlots; i++) begin
@@ -1900,6 +1951,9 @@ module tb_tagpipe;
           end
         end
       end
+    end else if (s.fill_error && waits_for_failed_fill(issue_op, s.fill_error_line)) begin
+      // the ingress marks its waiting operation in place
+      issue_op.fill_failed <= 1'b1;
     end
   endtask
 
@@ -1915,6 +1969,8 @@ module tb_tagpipe;
     s.retire = retire;
     s.unblock = unblock;
     s.credit = credit_return;
+    s.fill_error = fill_error;
+    s.fill_error_line = fill_error_line;
     s.alloc_valid = alloc_valid;
     s.alloc = alloc;
     s.append_valid = append_valid;
@@ -2770,10 +2826,11 @@ module tb_tagpipe;
         "a victim fill, job-done or fill-done case was never reached");
     expect_true(
         throughs_seen > 0 && fetches_seen > 0 && waited_hits > 0 && removes_seen > 0 &&
-            removes_dirty > 0 && removes_shared > 0,
+            removes_dirty > 0 && removes_shared > 0 && fill_failed_answered > 0,
         "a system-scope case was never reached");
     $display("tagpipe: %0d write-throughs, %0d fetches, %0d hits after a fill wait", throughs_seen,
              fetches_seen, waited_hits);
+    $display("tagpipe: %0d system-scope stores answered after a failed fill", fill_failed_answered);
     $display("tagpipe: %0d system-scope atomics, %0d with dirty sectors, %0d with sharers",
              removes_seen, removes_dirty, removes_shared);
     $display("tagpipe: %0d requests, %0d hits, %0d allocations, %0d dirty evictions, %0d appends",

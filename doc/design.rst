@@ -763,8 +763,29 @@ target (``targetless``) and is replayed in the same cycle. It meets the live
 MSHR until the fill is done, like every system-scope request, and then hits.
 A replayed system-scope request carries ``fill_waited`` once it has fetched or
 met an open MSHR, and it is then counted as a miss, not a hit, when it is
-performed. A fill that fails is not reported to the store. The store misses
-again and fetches again, so a line whose reads always fail holds it back.
+performed.
+
+A store that waits for a fill in this way is not a target, so the failed
+fill-done pass cannot answer it. Instead, the tag pipeline raises
+``fill_error`` with the line (``fill_error_line``) in the cycle that the pass
+leaves T3, and every system-scope store of that line with ``fill_waited`` set
+is marked with ``fill_failed`` at the next clock edge, wherever it waits.
+``bxw_ingress`` marks its replay queue entries, the operation being loaded
+into T0 and the one held there, and the tag pipeline marks the operation
+loaded into or held in T2. No such store can be in T3 behind the pass, because
+the pass retags and holds an operation of its set in T2. A store with
+``fill_failed`` that reaches T3 without an older replay of its line ahead is
+answered with a ``DataRespond`` command (``RspWriteAck`` with
+``StatusBusError``), returns its issue credit and is counted as a miss. It is
+neither performed nor written through, and it updates neither the region
+monitor nor the write filter. It keeps its place in the replay order like any
+other replay, and it is answered even when a new MSHR for the line is live by
+then.
+
+A store of the line that had not yet fetched or met the MSHR when the fill
+failed is not marked, and it fetches the line again. This includes a store
+that the same-line hazard check held in its SM queue while the marked store
+waited in the replay queue.
 
 A system-scope atomic takes an MSHR (``system_atomic``) and one of eight atomic
 slots (``system_ok``), and replays when either is missing. The MSHR is closed
@@ -796,6 +817,10 @@ without a free from T3. A system-scope ``AmoFadd`` is a bad request.
      - ``through_valid``, ``through`` (``through_t``)
      - Write-through at T3, with the write-back and tracker indices offered
        in that cycle.
+   * - tagpipe to ingress
+     - ``fill_error``, ``fill_error_line``
+     - A failed fill-done pass left T3. The ingress marks the waiting
+       system-scope stores of the line.
    * - mshr to tagpipe
      - ``system_ok``
      - Registered. An atomic slot is free after the allocation of the current

@@ -503,6 +503,18 @@ Tests
        bytes and hit. The reference model holds the failed write-through as
        performed while the test keeps the line resident
      - Errors (write-through); Exclusive reads; Ordering
+   * - ``system_store_fill_error``
+     - A system-scope store misses on a line whose fill gets SLVERR, and a
+       second error (DECERR) waits for the next read of the line. The store
+       must get ``StatusBusError`` after exactly one AR, with no
+       write-through, memory unchanged, and the next read taking the DECERR.
+       A second SM stores to a line while its failing fill is held. The
+       store that fetched must get ``StatusBusError``, and the second store
+       must either get ``StatusBusError`` after that one AR or be performed
+       after an AR of its own, with memory to match. On a third line only
+       the first fill fails, and a later system-scope store of the same SM
+       must be performed, with memory and a read holding its bytes only
+     - Errors (fill); System-scope stores
    * - ``review_r22_window_phase``
      - ``BUDGET`` 1 and ``WINDOW`` 64. Pairs of stores to two lines that SM 1
        holds tracked are timed until the first invalidation of a pair has been
@@ -651,7 +663,9 @@ model written in the bench.
      - What it checks
    * - ``unit_tagpipe``
      - Outcomes at T3, forwarding, replays, tracking, jobs, holds, victim
-       fills and exclusive reads against stand-ins of the other units
+       fills and exclusive reads against stand-ins of the other units. The
+       stand-in of the ingress marks its waiting system-scope stores at a
+       failed fill, and each must then be answered with ``StatusBusError``
    * - ``unit_mshr``
      - Allocation, appends, fill sequencing, job waits, the tracker lookup,
        target gating, drains and write-backs

@@ -327,3 +327,113 @@ BXW_TEST(sector_miss_keeps_clean_newer) {
   }
   finish(tb);
 }
+
+BXW_TEST(system_store_fill_error) {
+  boot(tb);
+  const char* name = "system store fill error";
+  auto reads_of = [&](uint64_t line, uint64_t after) {
+    int count = 0;
+    for (const AxiMemory::Event& event : tb.mem.ar_log)
+      if (event.line == line && event.cycle >= after) count++;
+    return count;
+  };
+  auto memory_is_pattern = [&](uint64_t addr) {
+    for (int byte = 0; byte < kSectorBytes; byte++)
+      if (tb.mem.read_byte(addr + byte) != tb.mem.pattern_byte(addr + byte)) return false;
+    return true;
+  };
+  auto load_is_pattern = [&](const Completion& load, uint64_t addr, uint32_t mask) {
+    for (int byte = 0; byte < kSectorBytes; byte++)
+      if (((mask >> byte) & 1u) && load.data.b[byte] != tb.mem.pattern_byte(addr + byte)) return false;
+    return true;
+  };
+
+  // every fill of the line fails, and the store is answered from the first one
+  uint64_t line = tb.fresh_line(131);
+  uint64_t addr = line * kLineBytes + 32;
+  tb.mem.fail_read(line);
+  tb.mem.fail_read(line, 3);
+  uint64_t start = tb.cycle;
+  uint64_t throughs = tb.mem.writethrough_bursts;
+  uint32_t mask = 0x0ff00ff0u;
+  Completion failed = do_store(tb, 0, addr, mask, random_sector(tb.rng), kScopeSystem, kAllowBusError);
+  if (failed.status != kStatusBusError)
+    ERROR("%s: store answered %s, expected a bus error", name, status_name(failed.status));
+  if (reads_of(line, start) != 1)
+    ERROR("%s: the line was read %d times for one failed store, expected once", name, reads_of(line, start));
+  if (tb.mem.writethrough_bursts != throughs) ERROR("%s: the failed store was written through", name);
+  if (!memory_is_pattern(addr)) ERROR("%s: memory changed by a store whose fill failed", name);
+
+  // a later read takes the second error, so the slice must not have kept the store either
+  Completion second = do_load(tb, 1, addr, kScopeSystem, kAllowBusError);
+  if (second.status != kStatusBusError)
+    ERROR("%s: read answered %s on the DECERR fill", name, status_name(second.status));
+  Completion after = do_load(tb, 2, addr, kScopeSystem);
+  if (after.status == kStatusOk && !load_is_pattern(after, addr, 0xffffffffu))
+    ERROR("%s: the sector holds bytes of a store that was answered with a bus error", name);
+
+  // a store of another sm during a failing fill is held out by the hazard check while the first
+  // waits in the replay queue, so it may also be answered after a fetch of its own
+  uint64_t shared = tb.fresh_line(132);
+  uint64_t shared_addr = shared * kLineBytes + 64;
+  tb.mem.fail_read(shared);
+  tb.mem.hold_reads(shared);
+  start = tb.cycle;
+  Completion first_store;
+  Completion second_store;
+  Sector second_data = random_sector(tb.rng);
+  uint32_t second_mask = 0xff000000u;
+  int answered = 0;
+  tb.l1[3]->store(shared_addr, 0x000000ffu, random_sector(tb.rng), kScopeSystem,
+                  [&](const Completion& c) { first_store = c; answered++; }, kAllowBusError);
+  tb.run_until([&] { return tb.mem.first_ar(shared, start) != 0; }, 2000, "the read of the shared line");
+  tb.l1[4]->store(shared_addr + 32, second_mask, second_data, kScopeSystem,
+                  [&](const Completion& c) { second_store = c; answered++; }, kAllowBusError | kAllowOk);
+  tb.run(60);
+  tb.mem.release_reads(shared);
+  tb.run_until([&] { return answered == 2; }, 20000, "both stores of the failing fill");
+  if (first_store.status != kStatusBusError)
+    ERROR("%s: the store that fetched the failing fill answered %s", name, status_name(first_store.status));
+  if (!memory_is_pattern(shared_addr)) ERROR("%s: memory changed by the store whose fill failed", name);
+  bool second_performed = second_store.status == kStatusOk;
+  if (reads_of(shared, start) != (second_performed ? 2 : 1))
+    ERROR("%s: the shared line was read %d times with the second store answered %s", name, reads_of(shared, start),
+          status_name(second_store.status));
+  for (int byte = 0; byte < kSectorBytes; byte++) {
+    bool written = second_performed && ((second_mask >> byte) & 1u);
+    uint8_t expected = written ? second_data.b[byte] : tb.mem.pattern_byte(shared_addr + 32 + byte);
+    if (tb.mem.read_byte(shared_addr + 32 + byte) != expected) {
+      ERROR("%s: memory byte %d of the second store is %#x, expected %#x", name, byte,
+            tb.mem.read_byte(shared_addr + 32 + byte), expected);
+      break;
+    }
+  }
+  INFO("%s: the store during the failing fill was %s", name,
+       second_performed ? "performed after its own fetch" : "answered by the failed fill");
+
+  // only the first fill fails, and a later store of the line is performed
+  uint64_t retry = tb.fresh_line(133);
+  uint64_t retry_addr = retry * kLineBytes;
+  tb.mem.fail_read(retry);
+  Completion lost = do_store(tb, 5, retry_addr, 0x0000ffffu, random_sector(tb.rng), kScopeSystem, kAllowBusError);
+  if (lost.status != kStatusBusError) ERROR("%s: first store answered %s", name, status_name(lost.status));
+  Sector data = random_sector(tb.rng);
+  uint32_t kept_mask = 0x00ffff00u;
+  start = tb.cycle;
+  do_store(tb, 5, retry_addr, kept_mask, data, kScopeSystem);
+  if (reads_of(retry, start) != 1) ERROR("%s: the retried line was not fetched again", name);
+  for (int byte = 0; byte < kSectorBytes; byte++) {
+    uint8_t expected = ((kept_mask >> byte) & 1u) ? data.b[byte] : tb.mem.pattern_byte(retry_addr + byte);
+    if (tb.mem.read_byte(retry_addr + byte) != expected) {
+      ERROR("%s: memory byte %d after the performed store is %#x, expected %#x", name, byte,
+            tb.mem.read_byte(retry_addr + byte), expected);
+      break;
+    }
+  }
+  Completion merged = do_load(tb, 6, retry_addr, kScopeSystem);
+  if (merged.status == kStatusOk && !load_is_pattern(merged, retry_addr, ~kept_mask))
+    ERROR("%s: bytes of the failed store appear beside the performed one", name);
+  if (tb.mem.pending_read_errors() != 0)
+    ERROR("%s: %d injected errors were never taken", name, tb.mem.pending_read_errors());
+  finish(tb);
+}

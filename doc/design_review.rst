@@ -35,8 +35,8 @@ suite, listed as a known issue.
        register, T2 holds one cycle after a retag of its set, and the freeze
        comes from registered almost-full flags.
      - ``make synth`` on the large build: the T2 result registers have no
-       T3 decision among their sources, and no path misses the clock (worst
-       +12.3 ps before buffering)
+       T3 decision among their sources (the worst path before buffering, at
+       -94.7 ps, is the region monitor's degree count inside T2)
    * - R3
      - Two reads and a store wait on one absent sector in an exclusive region.
        The first replayed read drops the clean sector and the others bounce,

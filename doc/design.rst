@@ -194,7 +194,10 @@ MSHR life
    Every remaining target is then injected in arrival order, at most one per
    cycle, as an ``OpTarget`` operation with its pool data. Targets never wait
    for the backlog flag. The operation that ends the MSHR (the last target, or
-   the fill-done pass when nothing remains) carries ``last``.
+   the fill-done pass when nothing remains) carries ``last``. The pool entries
+   of the MSHR are freed when its last target is read from the target word,
+   because every store target has read its data by then. After a failed fill
+   they are freed with the MSHR.
 
 A frame taken as a victim can still have reads of its old line queued in
 ``bxw_data``, since a clean victim needs no readout, and a fill must not
@@ -311,6 +314,74 @@ per cycle in arrival order, so read target *k* (counting from 0) is answered at
 most 12 + *k* cycles after the last R beat, and one cycle later for every other
 response sent meanwhile. A full target list of eight reads is answered within
 19 cycles.
+
+The dirty-victim stream (``review_r9_dirty_stream``) sends full-sector stores
+from every SM to fresh lines of 16 sets against a 100-cycle memory, so that
+every store misses, allocates and evicts a dirty line. A line costs three tag
+pipeline passes (the allocation, the fill-done pass and the store target), one
+line read and one full-line write-back, whose strobes are cleared on the clean
+sectors. The store holds a store-data pool entry from its allocation until its
+target is read from the target word, which is the longest hold of any class
+on this stream. Its issue credit is held only from issue to the allocation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Large
+     - Small
+   * - Tag pipeline, one pass per cycle, three passes per line
+     - 4/3 = 1.33
+     - 8/3 = 2.67
+   * - AXI R channel, one beat per cycle
+     - 1.00
+     - 1.00
+   * - AXI W channel, one full-line write-back per line read
+     - 1.00
+     - 1.00
+   * - Store-data pool, an entry held 117 cycles plus the beats of a line
+     - 32 x 4 / 121 = 1.06
+     - 16 x 8 / 125 = 1.02
+   * - MSHRs, held about 5 cycles longer than the pool entry
+     - 128 x 4 / 126 = 4.06
+     - 64 x 8 / 130 = 3.94
+   * - Write-back buffer, an entry held from the allocation to its last W
+       beat (about 17 and 23 cycles)
+     - 16 x 4 / 17 = 3.76
+     - 16 x 8 / 23 = 5.57
+   * - Bound
+     - 1.00
+     - 1.00
+   * - Measured by ``make test`` (``review_r9_dirty_stream``, R beats)
+     - 0.945
+     - 0.910
+
+A pool entry is held 5 cycles for the victim readout, 3 from the read pick to
+AR, 100 in memory, one cycle per beat, and 9 from the last beat to the read of
+the target (close, fill-done pass through T3, target sequencer). That is 117
+cycles plus the beats of a line.
+
+The W figures are 0.948 and 0.910. Both builds stay below the bound because
+the pool runs nearly full. The R channel is busy in most cycles, and the
+memory model interleaves the beats of ready bursts, so a burst ends about 10
+(large) and 13 (small) cycles later than on an idle channel, and a pool entry
+is held about 131 and 138 cycles. A freed entry also stays idle for about 4
+cycles until a replayed store takes it, so on average 31 of 32 and 15.7 of 16
+entries are in use. Little's law then gives 31 x 4 / 131 = 0.95 and
+15.7 x 8 / 138 = 0.91. The stores that find the pool empty wait in the replay queue
+(``WaitMshr``) and re-enter at every release, so the tag pipeline is busy in
+about 98% of the cycles, but these replays take only slots that the three
+passes per line leave free.
+
+Without the early return of the issue credit, the 24 (12) credits are the
+limit. None is left in 82% (large) and 92% (small) of the cycles, and the
+stream runs at 0.70 and 0.67. Freeing the pool entries only with the MSHR
+gives 0.91 and 0.86.
+
+The test fails when either figure falls below the bound less a margin of
+0.08 in the large build (0.92) and 0.12 in the small one (0.88). The margin
+is the loss to the pool described above (0.05 and 0.09) plus 0.03 for
+variation between seeds.
 
 Data banks
 ----------
@@ -498,6 +569,17 @@ T3. Reads that must wait for a job take one of ``Cfg.ReadHolds`` held slots,
 also checked at T3. The table therefore never overflows:
 ``Cfg.Jobs = Cfg.IssueCredits + Cfg.EvictJobs`` and
 ``Cfg.HeldResps = Cfg.IssueCredits + Cfg.ReadHolds``.
+
+A store or atomic that allocates an MSHR returns its credit at T3 when the
+line has no sharer other than the requester (always so for a new frame). Its
+target can then never need a job or a held slot. Every later request of the
+line meets the MSHR and is appended or replayed, the fill-done pass serves no
+read ahead of the first target, and the AR waits for the live job of the line.
+The target record is written without the credit, so nothing is returned when
+it is performed or when the fill fails. A store or atomic that is appended
+keeps its credit until it is performed, because the fill-done pass may add
+sharers ahead of it. The assertion ``held_write_has_credit`` checks that every
+held store or atomic still has its credit.
 
 The tag pipeline issues at most one job command (``job_cmd_t``) per operation
 at T3:

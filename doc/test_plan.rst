@@ -640,7 +640,8 @@ reported.
      - ``Cfg.Mshrs``
    * - ``review_r9_dirty_stream``
      - R and W beats per cycle with dirty victims
-     - reported
+     - reported, and fails below 0.92 (large) or 0.88 (small), the bound of
+       the design document (Streaming bound) less its margin
    * - ``review_r8_inclusive_stream``
      - R beats per cycle over 4,000 cycles of primary misses into 16 sets in
        inclusive mode, so that every miss evicts a tracked line, and

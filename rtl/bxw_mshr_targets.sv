@@ -243,11 +243,15 @@ module bxw_mshr_targets
       .wdata_i  (write_data_i)
   );
 
-  // pool entries return together when their mshr is freed, so the pool keeps a free map, not a fifo
+  // Pool entries of an mshr return together, so the pool keeps a free map, not a fifo. They return
+  // when the last target is read out of the word, since the data of every store target has then
+  // been read, or when a failed fill frees the entry without targets.
   for (genvar p = 0; p < PoolEntries; p++) begin : gen_pool
     assign pool_take[p] = write_valid_i && write_store_data_i &&
         write_target_i.pool[PoolIdWidth-1:0] == PoolIdWidth'(p);
-    assign pool_release[p] = free_valid_i && pool_owned_q[p] && pool_owner_q[p] == free_index_i;
+    assign pool_release[p] = pool_owned_q[p] &&
+        ((free_valid_i && pool_owner_q[p] == free_index_i) ||
+         (seq_emit_last && pool_owner_q[p] == seq_index_q));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

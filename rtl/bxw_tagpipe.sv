@@ -608,6 +608,7 @@ module bxw_tagpipe
 
   // outcome, new set word and commands
   replay_wait_e replay_wait;
+  logic         alloc_credit;
 
   bxw_tagpipe_decide #(
       .Cfg  (Cfg),
@@ -672,6 +673,7 @@ module bxw_tagpipe
       .cmd_valid_o         (cmd_valid_o),
       .cmd_o               (cmd_o),
       .credit_return_o     (credit_return_o),
+      .alloc_credit_o      (alloc_credit),
       .share_update_valid_o(share_update_valid_o),
       .mark_valid_o        (mark_valid_o),
       .events_o            (events_o)
@@ -728,7 +730,7 @@ module bxw_tagpipe
     target.mask = t3_req.mask;
     target.amo_op = t3_req.amo_op;
     target.amo_size = t3_req.amo_size;
-    target.credit = t3_op_q.credit;
+    target.credit = t3_op_q.credit && !alloc_credit;
     target.pool = MaxPoolIdWidth'(pool_index_i);
   end
 

@@ -86,6 +86,7 @@ module bxw_tagpipe_decide
     output logic                                cmd_valid_o,
     output data_cmd_t                           cmd_o,
     output logic         [CreditCountWidth-1:0] credit_return_o,
+    output logic                                alloc_credit_o,
     output logic                                share_update_valid_o,
     output logic                                mark_valid_o,
     output events_t                             events_o
@@ -547,12 +548,19 @@ module bxw_tagpipe_decide
     endcase
   end
 
+  // A store or atomic that allocates with no other sharer cannot need a job when its target is
+  // performed: every later request of the line meets the mshr, the fill-done pass serves no read
+  // ahead of the first target, and the line read waits for the live job of the line. Its credit is
+  // returned now, so a store miss does not hold a credit for the memory latency.
+  assign alloc_credit_o = outcome == OutcomeAllocate && write && op_i.credit &&
+                          (new_frame || other_sharers == '0);
+
   // a held store or atomic gets its credit back from the invalidation unit on release
   always_comb begin
     credit_return_o = '0;
     if (fire_i && op_i.credit) begin
       if (outcome == OutcomeRespond || outcome == OutcomeKeep || outcome == OutcomeRemove ||
-          (outcome == OutcomeAccess && !(write && write_held))) begin
+          (outcome == OutcomeAccess && !(write && write_held)) || alloc_credit_o) begin
         credit_return_o = CreditCountWidth'(1);
       end
     end
@@ -684,6 +692,11 @@ module bxw_tagpipe_decide
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid_o && job_cmd_o.create && job_cmd_o.store |-> op_i.credit && job_ok_i)
   else $error("bxw_tagpipe: store job created without its credit or a free job");
+
+  held_write_has_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire_i && outcome == OutcomeAccess && write && write_held |-> op_i.credit)
+  else $error("bxw_tagpipe: store or atomic held on a job without its credit");
 
   eviction_job_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

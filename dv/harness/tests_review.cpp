@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstring>
 #include <memory>
 
@@ -112,7 +113,8 @@ BXW_TEST(review_r9_dirty_stream) {
   tb.mem.settings.w_ready = 1.0;
   tb.mem.settings.r_idle = 0.0;
   tb.mem.settings.fixed_latency = true;
-  tb.mem.settings.latency = 100;
+  const int latency = 100;
+  tb.mem.settings.latency = latency;
   const int sets = 16;
   uint64_t next = 0;
   auto issue = [&] {
@@ -134,6 +136,20 @@ BXW_TEST(review_r9_dirty_stream) {
   tb.report("dirty stream R beats per cycle", r_rate);
   tb.report("dirty stream W beats per cycle", w_rate);
   if (tb.mem.writeback_bursts == 0) ERROR("the dirty stream caused no write-back");
+
+  // regression guard at the dirty-stream bound of the design document: one line read and one
+  // written back per store, three tag pipeline passes per line, and a store-data pool entry held
+  // for the memory latency, the beats and about 17 cycles in the slice
+  double pipeline = kBeatsPerLine / 3.0;
+  double pool = kCfg.pool_entries * kBeatsPerLine / static_cast<double>(latency + kBeatsPerLine + 17);
+  double bound = std::min({1.0, pipeline, pool});
+  // the memory spreads the beats of ready bursts and a freed pool entry idles until a replay takes
+  // it, which costs more on the narrow bus
+  double margin = kBeatsPerLine > 4 ? 0.12 : 0.08;
+  if (r_rate < bound - margin)
+    ERROR("dirty stream R beats per cycle %.3f is below the bound %.2f less %.2f", r_rate, bound, margin);
+  if (w_rate < bound - margin)
+    ERROR("dirty stream W beats per cycle %.3f is below the bound %.2f less %.2f", w_rate, bound, margin);
   finish(tb);
 }
 

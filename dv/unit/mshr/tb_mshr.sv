@@ -283,7 +283,7 @@ module tb_mshr;
   bit                               tracker_live    [   Cfg.Trackers];
   bit                               tracker_seen    [   Cfg.Trackers];
   logic         [LineAddrWidth-1:0] tracker_line    [   Cfg.Trackers];
-  bit                               pool_used       [Cfg.PoolEntries];
+  int                               pool_owner      [Cfg.PoolEntries];
   logic         [LineAddrWidth-1:0] error_lines     [              $];
 
   // queues of expected traffic
@@ -331,6 +331,7 @@ module tb_mshr;
   int     writebacks_run;
   int     reads_behind_writes;
   int     appends_after_last_beat;
+  int     pool_reused_early;
   int     waits_set;
   int     waits_cleared_at_alloc;
   int     reads_after_waits;
@@ -809,16 +810,22 @@ module tb_mshr;
 
   task automatic release_entry(int index);
     for (int p = 0; p < Cfg.PoolEntries; p++) begin
-      if (pool_used[p]) begin
-        for (int j = 0; j < targets[index].size(); j++) begin
-          if (has_data[index][j] && targets[index][j].pool == MaxPoolIdWidth'(p))
-            pool_used[p] = 1'b0;
-        end
-      end
+      if (pool_owner[p] == index) pool_owner[p] = -1;
     end
     phase[index] = EntryFree;
     frees++;
   endtask
+
+  // The pool entries of an entry may be offered again once its fill-done pass has gone and its
+  // targets are being read out. Data taken too early shows up in the target data check.
+  function automatic void take_pool(int index);
+    int owner;
+    owner = pool_owner[pool_index];
+    if (owner >= 0 && phase[owner] != EntryReplaying && phase[owner] != EntryEnding)
+      fail($sformatf("offered pool entry %0d is in use", pool_index));
+    if (owner >= 0) pool_reused_early++;
+    pool_owner[pool_index] = index;
+  endfunction
 
   // one allocation with the victim and waits of the request
   function automatic int start_alloc(alloc_request_t request, target_t target, bit with_data);
@@ -831,9 +838,8 @@ module tb_mshr;
     // a system-scope store miss or atomic carries no target and takes no pool entry
     if (request.targetless || request.system_atomic) with_data = 1'b0;
     if (with_data) begin
-      if (pool_used[pool_index]) fail($sformatf("offered pool entry %0d is in use", pool_index));
+      take_pool(index);
       target.pool = MaxPoolIdWidth'(pool_index);
-      pool_used[pool_index] = 1'b1;
     end
 
     alloc_valid           = 1'b1;
@@ -1115,9 +1121,8 @@ module tb_mshr;
 
   function automatic void add_target(int index, target_t target, bit with_data);
     if (with_data) begin
-      if (pool_used[pool_index]) fail($sformatf("offered pool entry %0d is in use", pool_index));
+      take_pool(index);
       target.pool = MaxPoolIdWidth'(pool_index);
-      pool_used[pool_index] = 1'b1;
     end
     append_valid      = 1'b1;
     append.mshr       = MaxMshrIdWidth'(index);
@@ -1458,7 +1463,7 @@ module tb_mshr;
       tracker_live[t] = 1'b0;
       tracker_seen[t] = 1'b0;
     end
-    for (int p = 0; p < Cfg.PoolEntries; p++) pool_used[p] = 1'b0;
+    for (int p = 0; p < Cfg.PoolEntries; p++) pool_owner[p] = -1;
     for (int i = 0; i < Mshrs; i++) begin
       victim_wait[i] = 1'b0;
       own_wait[i]    = 1'b0;
@@ -2097,7 +2102,8 @@ module tb_mshr;
       fail("too little traffic reached the checks");
     end
     if (unblocks == 0) fail("no unblock pulse");
-    if (reads_behind_writes == 0 || appends_after_last_beat == 0) fail("corner cases not reached");
+    if (reads_behind_writes == 0 || appends_after_last_beat == 0 || pool_reused_early == 0)
+      fail("corner cases not reached");
     if (waits_set == 0 || waits_cleared_at_alloc == 0 || reads_after_waits == 0 || tracker_hits == 0 ||
         tracker_misses == 0 || held_target_cycles == 0 || passes_while_held == 0 ||
         gated_reads == 0 || stores_while_held == 0 || reads_overtaken == 0) begin
@@ -2141,8 +2147,9 @@ module tb_mshr;
         allocs, appends, fills_checked, filldones_checked, targets_checked, writebacks_checked,
         w_beats_checked, frees);
     $display(
-        "tb_mshr: reads behind writes %0d appends after the last beat %0d directed checks %0d errors %0d",
-        reads_behind_writes, appends_after_last_beat, directed_checks, errors);
+        "tb_mshr: reads behind writes %0d appends after the last beat %0d pool entries reused before the free %0d",
+        reads_behind_writes, appends_after_last_beat, pool_reused_early);
+    $display("tb_mshr: directed checks %0d errors %0d", directed_checks, errors);
     if (errors != 0) $fatal(1, "tb_mshr failed");
     $display("tb_mshr passed");
     $finish;

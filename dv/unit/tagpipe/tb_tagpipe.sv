@@ -1182,6 +1182,7 @@ module tb_tagpipe;
     bit system_store;
     bit system_atomic;
     bit fetch;
+    bit early_credit;
     string name;
     op = flight.op;
     set = op.set[SetWidth-1:0];
@@ -1392,17 +1393,22 @@ module tb_tagpipe;
 
     expect_true(s.alloc_valid && alloc_index_matches(), {name, ": expected allocation"});
     if (!s.alloc_valid) return;
+    // a store or atomic that allocates with no other sharer gives its credit back at once
+    early_credit = !fetch && write && op.credit &&
+        (way < 0 || (model[set][way].sharers & ~(Cfg.NumSm'(1) << op.req.sm)) == '0);
     expect_true(op.src != SrcNew || !s.replay_waiting, {
                 name, ": new request allocated while a replay waits for an mshr"});
     expect_true(
         s.alloc.line == op.line && s.alloc.store_data == (write && !fetch) &&
                 (!write || fetch || s.alloc.data == op.req.data) &&
                 s.alloc.target.tag == op.req.tag && s.alloc.target.sector == sector &&
-                s.alloc.target.credit == op.credit && s.alloc.target.kind == op.req.kind &&
+                s.alloc.target.credit == (op.credit && !early_credit) &&
+                s.alloc.target.kind == op.req.kind &&
                 s.alloc.targetless == fetch && !s.alloc.system_atomic,
         {name, ": allocation fields"});
-    expect_true(s.events.miss == !fetch && !s.events.hit && s.credit == 0 && !s.mark_valid, {
-                name, ": miss events"});
+    expect_true(s.events.miss == !fetch && !s.events.hit && s.credit == 6'(early_credit) &&
+                !s.mark_valid, {name, ": miss events"});
+    if (early_credit) op.credit = 1'b0;
     expect_true(s.alloc.wait_own == (job >= 0) && (job < 0 || int'(s.alloc.wait_own_job) == job), {
                 name, ": wait for the own line"});
     if (job >= 0) own_waits_seen++;

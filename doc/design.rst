@@ -118,14 +118,28 @@ is always a free one.
 Replay queue
 ------------
 
-``bxw_ingress`` holds the replay queue (``Cfg.ReplayDepth`` entries). An entry
-waits until an unblock pulse from ``bxw_mshr`` (an MSHR, pool entry,
-write-back entry or tracker entry freed) or was written within four cycles of
-one. Waiting entries leave in order ahead of new requests. New requests are
-not issued while the free replay entries do not cover the operations in
-flight between issue and T3. An operation at T3 whose line matches an older
-(sequence number) replay queue entry is replayed too, and the arbiter skips
-every SM whose head request matches a line in the replay queue.
+``bxw_ingress`` holds ``Cfg.ReplayDepth`` replay entries in two queues of
+equal size, the shared queue and the hold queue. A replayed operation waits in
+the hold queue when it waits for an invalidation job (``WaitReadHold`` or
+``WaitEvictJob``), or for order behind a hold queue entry of its line, and the
+hold queue has room. Every other replay, and one that finds the hold queue
+full, waits in the shared queue. An entry of the shared queue waits until an
+unblock pulse (an MSHR, pool entry, write-back entry or tracker entry freed)
+or was written within four cycles of one. An entry of the hold queue waits in
+the same way for ``hold_release``, which ``bxw_binv`` pulses when it releases a
+read slot or frees an eviction job. Waiting entries leave in order within each
+queue and ahead of new requests, the shared head first. New requests are not
+issued, and the hold head does not leave, while the free shared entries do not
+cover the operations in flight between issue and T3, so every operation in
+flight can always be replayed. The hold queue does not count in this check,
+so requests that wait for a throttled SM leave the shared queue and the
+pipeline to the other ports.
+
+An operation at T3 whose line matches an older (sequence number) entry of
+either queue is replayed too. The arbiter skips every SM whose head request
+matches a line in either queue. The compare uses the low 16 bits of the line
+for the shared queue and the whole line for the hold queue, because a false
+match with a hold entry would stop an unrelated port until a job ends.
 
 A replayed operation carries in ``replay_wait`` what it waits for:
 
@@ -140,9 +154,14 @@ A replayed operation carries in ``replay_wait`` what it waits for:
        frame, a closed or full MSHR, a system-scope request meeting a live
        MSHR, or a new request held back by another ``WaitMshr`` entry
      - Every new request that needs an allocation
+   * - ``WaitVictim``
+     - An allocation whose victim needs an eviction job while none is
+       offered, in a set that has a valid way without sharers, inv pending or
+       busy, unless the operation already came back with ``WaitVictim``
+     - Nothing
    * - ``WaitEvictJob``
-     - An allocation whose victim needs an eviction job and none is offered,
-       or a new request held back by another ``WaitEvictJob`` entry
+     - As ``WaitVictim`` in a set without such a way, or on the second
+       attempt, or a new request held back by another ``WaitEvictJob`` entry
      - New requests whose allocation needs an eviction job
    * - ``WaitReadHold``
      - A read of a line with a live job and no read slot offered
@@ -151,13 +170,17 @@ A replayed operation carries in ``replay_wait`` what it waits for:
      - An older replay of the same line
      - Nothing
 
-``replay_waiting`` and ``evict_waiting`` are registered flags that the queue
-holds a ``WaitMshr`` or a ``WaitEvictJob`` entry. A new request is replayed
-while the flag of the resource it needs is set, so it cannot take a resource
-that a waiting replay needs. Reads waiting for read slots, and the requests
-of their lines behind them, do not compete for MSHRs and hold back nothing.
-An SM whose invalidations are throttled therefore delays only the lines that
-wait for its acknowledges, and misses on other ports go on.
+A ``WaitVictim`` operation chooses its victim again. The tag pipeline pulses
+``unblock`` one cycle after it, so it leaves the shared queue at once, and at
+T2 the victim choice prefers ways without sharers for it as for a low budget.
+
+``replay_waiting`` and ``evict_waiting`` are registered flags that either
+queue holds a ``WaitMshr`` or a ``WaitEvictJob`` entry. A new request is
+replayed while the flag of the resource it needs is set, so it cannot take a
+resource that a waiting replay needs. Reads waiting for read slots, and the
+requests of their lines behind them, do not compete for MSHRs and hold back
+nothing. An SM whose invalidations are throttled therefore delays only the
+lines that wait for its acknowledges, and misses on other ports go on.
 
 Sequence numbers are given in issue order at the ingress output register
 (T0), so only a replayed request can be older than one ahead of it. A replayed
@@ -450,17 +473,23 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - Issue credits given back. Store and atomic requests take one at issue.
    * - ingress to tagpipe
      - ``replay_entry_valid``, ``replay_entry_line``, ``replay_entry_seq``
-       (arrays of ``Cfg.ReplayDepth``), ``replay_waiting``, ``evict_waiting``
-     - Replay queue contents for the same-line check at T3, and registered
-       flags that the queue holds a ``WaitMshr`` or a ``WaitEvictJob``
+       (arrays of ``Cfg.ReplayDepth``, the shared queue first),
+       ``replay_waiting``, ``evict_waiting``
+     - Contents of both replay queues for the same-line check at T3, and
+       registered flags that they hold a ``WaitMshr`` or a ``WaitEvictJob``
        entry.
    * - tagpipe to ingress
      - ``init_done``
      - The tag RAM walk after reset is complete. No request is accepted before.
    * - mshr, tagpipe to ingress
      - ``unblock`` (pulse, ORed in the top)
-     - An MSHR, pool, write-back or tracker entry was freed, or a replayed
-       request left T3 without being replayed again.
+     - An MSHR, pool, write-back or tracker entry was freed, a replayed
+       request left T3 without being replayed again, or a miss was replayed
+       with ``WaitVictim``.
+   * - binv to ingress
+     - ``hold_release`` (pulse, also ORed into ``unblock``)
+     - A read slot was released or an eviction job freed. Opens the hold
+       queue.
    * - tagpipe to mshr
      - ``cam_line`` (T2 line), with ``cam_hit`` and ``cam_index`` back
      - Combinational CAM compare in T2. Only entries not yet freed match.
@@ -868,6 +897,20 @@ A store of the line that had not yet fetched or met the MSHR when the fill
 failed is not marked, and it fetches the line again. This includes a store
 that the same-line hazard check held in its SM queue while the marked store
 waited in the replay queue.
+
+``fill_waited`` is never cleared, so it also marks a store whose wait ended
+with a successful fill. A later fill of the line needs an MSHR, which only a
+request that reaches T3 without an older replay of its line can allocate.
+Every request of the line issued after the store is replayed for order while
+the store waits in either replay queue or is ahead of it in the pipeline, so
+such a fill starts only after the store has been performed or answered, or
+when the store misses again and fetches the line itself. An older request of
+the line that still waits can allocate the next MSHR. The store, replayed for
+order behind it, normally meets that MSHR at its next pass and then waits for
+its fill. If the store instead stays in the queue until that fill has failed,
+it is marked although it never met the MSHR. The test
+``system_store_later_fill_error`` covers the later fill after a successful
+one, and it does not build this last case.
 
 A system-scope atomic takes an MSHR (``system_atomic``) and one of eight atomic
 slots (``system_ok``), and replays when either is missing. The MSHR is closed

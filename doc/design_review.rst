@@ -5,7 +5,7 @@ The architecture was reviewed before any RTL was written by reviewers who
 worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the performance budgets. A
 second review of the plan added the cases R16 to R21, and a review of the
-tracking and back-invalidation design as built added R22 to R26. Every case
+tracking and back-invalidation design as built added R22 to R27. Every case
 below held for the plan or the design in which it was found. The last column names the test or run that
 covers it. A case whose fix is not complete keeps its failing test in the
 suite, listed as a known issue.
@@ -185,12 +185,14 @@ suite, listed as a known issue.
        while it is not empty every new miss is replayed too, so one throttled
        SM stops every port until its next window.
      - Performance
-     - Replay entries that wait only for a read-hold slot or an eviction job
-       no longer hold back new allocations. Not closed: about ten reads of
-       such a line still fill the replay queue and stop every port until the
-       next window (a known issue).
-     - ``review_r23_throttled_readers`` (known issue), the tag pipeline unit
-       testbench
+     - Requests that wait for a read slot or an eviction job, and the later
+       requests of their lines, wait in a hold queue of eight entries. Only a
+       released read slot or a freed eviction job opens it, and it does not
+       count against the issue of new requests. The SM queues compare the
+       whole line against its entries. The interface specification bounds
+       the other ports at 0.90 of their unthrottled rate while at most eight
+       requests wait in it.
+     - ``review_r23_throttled_readers``
    * - R24
      - ``target_hold_ok`` stops the targets of every MSHR, so a store miss to
        an unrelated line waits behind read targets held on a throttled job.
@@ -203,11 +205,17 @@ suite, listed as a known issue.
        miss keeps choosing a shared victim while no eviction job is offered.
      - Performance
      - The low-budget signal is also raised while no eviction job can be
-       offered, so new victim choices avoid shared lines. Not closed: a miss
-       already replayed for an eviction job still waits for one to free (a
-       known issue).
-     - ``review_r25_eviction_class`` (known issue), ``low_budget_prefers_unshared``,
-       the back-invalidation unit testbench
+       offered, so new victim choices avoid shared lines. A miss whose shared
+       victim finds no eviction job in a set that has a line without sharers
+       is replayed with ``WaitVictim``, leaves the replay queue at once and
+       chooses again with that preference. Misses that still wait for an
+       eviction job wait in the hold queue (see R23). Not closed in the large
+       build: the test leaves sixteen misses waiting for eight eviction jobs,
+       and those beyond the eight hold entries fill the shared queue (a known
+       issue).
+     - ``review_r25_eviction_class`` (known issue in the large build),
+       ``low_budget_prefers_unshared``, the tag pipeline and back-invalidation
+       unit testbenches
    * - R26
      - A line keeps its inv pending bit after its last acknowledge until the
        job-done pass, which can come several cycles later, so reads are
@@ -218,3 +226,17 @@ suite, listed as a known issue.
        live-job lookup. Inv pending only steers victim choice.
      - ``review_r26_tracked_after_ack``, ``read_without_job_is_tracked``,
        the tag pipeline unit testbench
+   * - R27
+     - A system-scope store keeps ``fill_waited`` after the fill that it
+       waited for has succeeded, and a later failed fill of its line marks
+       every waiting store with the flag, so the store could be answered
+       with ``StatusBusError`` from a fill that it never waited for.
+     - Wrong status
+     - None needed for later requests of the line, which are replayed for
+       order while the store waits, so no fill of the line starts until the
+       store is performed or fetches again. Not closed for an older request
+       of the line that waits in the replay queue: it can start the next
+       fill while the store stays in the queue without meeting it (a known
+       issue, not built by a test). Marking only stores whose last pass met
+       a live MSHR of the line would close it.
+     - ``system_store_later_fill_error``, ``system_store_fill_error``

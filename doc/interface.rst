@@ -212,6 +212,20 @@ a request accepted at least once in every 100 cycles. After a stall of the
 request ports, for example while a response port is held not ready, the count
 starts at the first acceptance on any port.
 
+A request that cannot be performed yet waits inside the slice. Requests that
+wait for an invalidation job take at most eight waiting places of their own.
+These are reads of a line with invalidations outstanding while no held read
+slot is free, misses whose victim needs an eviction job while none is free,
+and the later requests of the same lines. A new request to a line that has
+such a waiting request is not accepted into the slice, so only the ports whose
+head request is to such a line are back-pressured. Requests of other SMs to
+other lines are accepted and served as if no SM were throttled. With one SM's
+budget exhausted for a whole window while every other SM streams hits and
+misses to other lines, the sector responses per cycle of those SMs must stay
+at or above 0.90 of the same run without throttling. When more than eight
+such requests wait, the rest share the places of all other requests, and the
+bound does not hold.
+
 Scopes
 ~~~~~~
 
@@ -684,6 +698,13 @@ Errors
 A failed read is never tracked or hinted and does not add its SM to the
 sharers.
 
+A system-scope store that misses waits for the fill that its miss starts, or
+for a fill of its line that it finds in progress. It gets ``StatusBusError``
+from a failed fill only when it waited for that fill. A fill of the same line
+that starts after the fill it waited for has completed without error never
+sets its status, and the store is then performed and written through like any
+other.
+
 Registers
 ---------
 
@@ -741,7 +762,8 @@ unmapped offsets are 0x038, 0x03C, 0x080 to 0x0FC and 0x130 upwards.
 [47:*n*] of the base, so base bits below *n* are ignored. An SM counts as low
 on budget while its tokens are below ``LOW_MARK``, and victim selection then
 prefers lines without sharers. It does the same while the slice has no room
-for another eviction job. While any SM is low on budget, a miss that replaces
+for another eviction job, and a miss whose chosen victim needed an eviction
+job when none was free chooses again with that preference. While any SM is low on budget, a miss that replaces
 a line never chooses one with sharers or with invalidations outstanding when
 its set holds a line without either that is not waiting for a fill.
 ``LOW_MARK`` affects performance only.

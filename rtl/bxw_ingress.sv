@@ -34,7 +34,8 @@ module bxw_ingress
     output logic                     evict_waiting_o,
 
     input logic init_done_i,
-    input logic unblock_i
+    input logic unblock_i,
+    input logic hold_release_i
 );
 
   // eight sms share one group register, which splits the 32-way choice into
@@ -45,7 +46,12 @@ module bxw_ingress
   // longer than a full round-robin turn across both stages
   localparam int unsigned AgeEscapeCycles = 64;
   localparam int unsigned HazardLineBits = 16;
-  localparam int unsigned ReplayCountWidth = $clog2(Cfg.ReplayDepth + 1);
+  // the replay entries are split into a shared queue and a hold queue for requests that wait
+  // for a job, a read slot or an eviction job
+  localparam int unsigned SharedDepth = Cfg.ReplayDepth / 2;
+  localparam int unsigned HoldDepth = Cfg.ReplayDepth - SharedDepth;
+  localparam int unsigned ReplayCountWidth = $clog2(SharedDepth + 1);
+  localparam int unsigned HoldCountWidth = $clog2(HoldDepth + 1);
   localparam int unsigned PendingWidth = ReplayCountWidth + 1;
   localparam int unsigned CreditWidth = $clog2(Cfg.IssueCredits + 1);
   localparam int unsigned CreditSumWidth = CreditWidth > CreditReturnWidth ? CreditWidth + 1 : CreditReturnWidth + 1;
@@ -55,8 +61,8 @@ module bxw_ingress
 
   logic [          Groups-1:0] winner_valid;
   logic [          Groups-1:0] winner_ready;
-  req_t                        winner_req        [Groups];
-  logic [   MaxSetIdWidth-1:0] winner_set        [Groups];
+  req_t                        winner_req        [     Groups];
+  logic [   MaxSetIdWidth-1:0] winner_set        [     Groups];
   logic [          Groups-1:0] winner_credit;
   logic [          Groups-1:0] winner_aged;
   logic [          Groups-1:0] credit_want;
@@ -68,6 +74,28 @@ module bxw_ingress
   logic                        replay_head_valid;
   op_t                         replay_head_op;
   logic [ReplayCountWidth-1:0] replay_count;
+
+  logic                        shared_push;
+  logic                        shared_head_valid;
+  op_t                         shared_head_op;
+  logic                        shared_pop;
+  logic                        shared_waiting;
+  logic                        shared_evicts;
+  logic                        hold_push;
+  logic                        hold_wait;
+  logic [       HoldDepth-1:0] hold_line_match;
+  logic                        hold_head_valid;
+  op_t                         hold_head_op;
+  logic                        hold_pop;
+  logic [  HoldCountWidth-1:0] hold_count;
+  logic                        hold_waiting;
+  logic                        hold_evicts;
+  logic                        shared_valid      [SharedDepth];
+  logic [   LineAddrWidth-1:0] shared_line       [SharedDepth];
+  logic [        SeqWidth-1:0] shared_seq        [SharedDepth];
+  logic                        hold_valid        [  HoldDepth];
+  logic [   LineAddrWidth-1:0] hold_line         [  HoldDepth];
+  logic [        SeqWidth-1:0] hold_seq          [  HoldDepth];
 
   logic [ReplayCountWidth-1:0] in_flight_q;
   logic                        new_issue_ok;
@@ -125,7 +153,8 @@ module bxw_ingress
         .Members        (Members),
         .FirstSm        (FirstSm),
         .AgeEscapeCycles(AgeEscapeCycles),
-        .HazardLineBits (HazardLineBits)
+        .HazardLineBits (HazardLineBits),
+        .ExactFrom      (SharedDepth)
     ) u_group (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
@@ -147,33 +176,91 @@ module bxw_ingress
     );
   end
 
-  // replay queue
+  // replay queues
+  // A request that waits for a job, a read slot or an eviction job, or for an older request of
+  // such a line, goes to the hold queue, which only a released read slot or eviction job opens.
+  // It then takes no shared entry, so it holds back no other port. A full hold queue sends it
+  // to the shared queue like any other replay.
+  for (genvar e = 0; e < HoldDepth; e++) begin : gen_hold_match
+    assign hold_line_match[e] = hold_valid[e] && hold_line[e] == replay_op_i.line;
+  end
+
+  assign hold_wait = replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob} ||
+      (replay_op_i.replay_wait == WaitOrder && hold_line_match != '0);
+  assign hold_push = replay_valid_i && hold_wait && 32'(hold_count) < HoldDepth;
+  assign shared_push = replay_valid_i && !hold_push;
+
   bxw_ingress_replay #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .Depth(SharedDepth)
   ) u_replay (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .push_i           (replay_valid_i),
+      .push_i           (shared_push),
       .push_op_i        (replay_op_i),
       .unblock_i        (unblock_i),
       .fill_error_i     (fill_error_i),
       .fill_error_line_i(fill_error_line_i),
-      .head_valid_o     (replay_head_valid),
-      .head_op_o        (replay_head_op),
-      .pop_i            (take_replay),
-      .entry_valid_o    (replay_entry_valid_o),
-      .entry_line_o     (replay_entry_line_o),
-      .entry_seq_o      (replay_entry_seq_o),
+      .head_valid_o     (shared_head_valid),
+      .head_op_o        (shared_head_op),
+      .pop_i            (shared_pop),
+      .entry_valid_o    (shared_valid),
+      .entry_line_o     (shared_line),
+      .entry_seq_o      (shared_seq),
       .count_o          (replay_count),
-      .waiting_o        (replay_waiting_o),
-      .evict_waiting_o  (evict_waiting_o)
+      .waiting_o        (shared_waiting),
+      .evict_waiting_o  (shared_evicts)
   );
+
+  bxw_ingress_replay #(
+      .Cfg  (Cfg),
+      .Depth(HoldDepth)
+  ) u_hold (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (hold_push),
+      .push_op_i        (replay_op_i),
+      .unblock_i        (hold_release_i),
+      .fill_error_i     (fill_error_i),
+      .fill_error_line_i(fill_error_line_i),
+      .head_valid_o     (hold_head_valid),
+      .head_op_o        (hold_head_op),
+      .pop_i            (hold_pop),
+      .entry_valid_o    (hold_valid),
+      .entry_line_o     (hold_line),
+      .entry_seq_o      (hold_seq),
+      .count_o          (hold_count),
+      .waiting_o        (hold_waiting),
+      .evict_waiting_o  (hold_evicts)
+  );
+
+  for (genvar e = 0; e < SharedDepth; e++) begin : gen_shared_entry
+    assign replay_entry_valid_o[e] = shared_valid[e];
+    assign replay_entry_line_o[e]  = shared_line[e];
+    assign replay_entry_seq_o[e]   = shared_seq[e];
+  end
+
+  for (genvar e = 0; e < HoldDepth; e++) begin : gen_hold_entry
+    assign replay_entry_valid_o[SharedDepth+e] = hold_valid[e];
+    assign replay_entry_line_o[SharedDepth+e]  = hold_line[e];
+    assign replay_entry_seq_o[SharedDepth+e]   = hold_seq[e];
+  end
+
+  assign replay_waiting_o = shared_waiting || hold_waiting;
+  assign evict_waiting_o = shared_evicts || hold_evicts;
+
+  // the shared head leaves first, and a hold entry leaves only while the shared queue could
+  // take it back
+  assign replay_head_valid = shared_head_valid || (hold_head_valid && new_issue_ok);
+  assign replay_head_op = shared_head_valid ? shared_head_op : hold_head_op;
+  assign shared_pop = take_replay && shared_head_valid;
+  assign hold_pop = take_replay && !shared_head_valid;
 
   // a new request enters only while the free replay entries cover every
   // operation between t0 and t3 and itself; a leaving replay moves its own
   // entry into flight and needs no check
   assign new_issue_ok = (PendingWidth'(replay_count) + PendingWidth'(in_flight_q)) <
-      PendingWidth'(Cfg.ReplayDepth);
+      PendingWidth'(SharedDepth);
 
   // group stage, replays first
   assign group_candidates = winner_valid & {Groups{new_issue_ok}};
@@ -329,8 +416,16 @@ module bxw_ingress
 
   replay_space_covers_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (32'(replay_count) + 32'(in_flight_q)) <= Cfg.ReplayDepth)
+                   (32'(replay_count) + 32'(in_flight_q)) <= SharedDepth)
   else $error("bxw_ingress: replay entries and operations in flight exceed the queue");
+
+  hold_leaves_with_shared_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_pop |-> new_issue_ok)
+  else $error("bxw_ingress: hold entry left without a shared entry to come back to");
+
+  hold_entries_wait_for_jobs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_push |-> hold_wait)
+  else $error("bxw_ingress: replay without a job wait written to the hold queue");
 
   retire_has_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> (in_flight_q != '0))

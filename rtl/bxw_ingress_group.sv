@@ -6,7 +6,8 @@ module bxw_ingress_group
     parameter int unsigned Members = 8,
     parameter int unsigned FirstSm = 0,
     parameter int unsigned AgeEscapeCycles = 64,
-    parameter int unsigned HazardLineBits = 16
+    parameter int unsigned HazardLineBits = 16,
+    parameter int unsigned ExactFrom = Cfg.ReplayDepth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -105,11 +106,17 @@ module bxw_ingress_group
     assign head_present[m] = !empty;
     assign needs_credit[m] = (head[m].kind == ReqWrite) || (head[m].kind == ReqAtomic);
 
-    // same-line hazard on a partial line address
+    // same-line hazard on a partial line address, and on the whole line for the hold
+    // entries, because a false match there would stop the port until a job ends
     for (genvar e = 0; e < Cfg.ReplayDepth; e++) begin : gen_hazard
-      assign line_match[e] = replay_entry_valid_i[e] &&
-          (head[m].addr[LineOffsetWidth+:HazardLineBits] ==
-           replay_entry_line_i[e][HazardLineBits-1:0]);
+      if (e < ExactFrom) begin : gen_partial
+        assign line_match[e] = replay_entry_valid_i[e] &&
+            (head[m].addr[LineOffsetWidth+:HazardLineBits] ==
+             replay_entry_line_i[e][HazardLineBits-1:0]);
+      end else begin : gen_exact
+        assign line_match[e] = replay_entry_valid_i[e] &&
+            (head[m].addr[AddrWidth-1:LineOffsetWidth] == replay_entry_line_i[e]);
+      end
     end
     assign hazard[m] = (line_match != '0);
 

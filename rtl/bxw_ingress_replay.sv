@@ -2,9 +2,9 @@ module bxw_ingress_replay
   import bxw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
+    parameter int unsigned Depth = Cfg.ReplayDepth,
     parameter int unsigned UnblockWindow = 4,
-    localparam int unsigned Depth = Cfg.ReplayDepth,
-    localparam int unsigned CountWidth = $clog2(Cfg.ReplayDepth + 1)
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -201,6 +201,8 @@ module bxw_tagpipe
   logic      [       Cfg.Ways-1:0]                t2_dirty_ways;
   logic      [       Cfg.Ways-1:0][RrpvWidth-1:0] t2_rrpv;
   logic                                           t2_victim_found;
+  logic                                           t2_prefer_unshared;
+  logic                                           t2_unshared_way;
   logic      [       WayWidth-1:0]                t2_victim_way;
   logic      [      RrpvWidth-1:0]                t2_age;
   logic      [       TagWidth-1:0]                t2_victim_tag;
@@ -224,6 +226,7 @@ module bxw_tagpipe
   logic                                           t3_access_q;
   logic                                           t3_may_retag_q;
   logic                                           t3_victim_found_q;
+  logic                                           t3_unshared_way_q;
   logic      [       WayWidth-1:0]                t3_victim_way_q;
   logic      [      RrpvWidth-1:0]                t3_age_q;
   logic      [  LineAddrWidth-1:0]                t3_victim_line_q;
@@ -450,6 +453,10 @@ module bxw_tagpipe
     end
   end
 
+  // a miss that comes back to choose its victim again also avoids shared lines
+  assign t2_prefer_unshared = low_budget_i ||
+                              (t2_op_q.src == SrcReplay && t2_op_q.replay_wait == WaitVictim);
+
   bxw_tagpipe_victim #(
       .Cfg(Cfg)
   ) u_victim (
@@ -458,9 +465,10 @@ module bxw_tagpipe
       .shared_i    (t2_shared_ways),
       .dirty_i     (t2_dirty_ways),
       .rrpv_i      (t2_rrpv),
-      .low_budget_i(low_budget_i),
+      .low_budget_i(t2_prefer_unshared),
       .fill_i      (t2_victim_fill),
       .found_o     (t2_victim_found),
+      .unshared_o  (t2_unshared_way),
       .way_o       (t2_victim_way),
       .age_o       (t2_age)
   );
@@ -525,6 +533,7 @@ module bxw_tagpipe
       t3_victim_fill_q <= t2_victim_fill;
       t3_access_q <= t2_access;
       t3_victim_found_q <= t2_victim_found;
+      t3_unshared_way_q <= t2_unshared_way;
       t3_victim_way_q <= t2_victim_way;
       t3_age_q <= t2_age;
       t3_victim_line_q <= t2_victim_line;
@@ -629,6 +638,7 @@ module bxw_tagpipe
       .access_i            (t3_access_q),
       .last_pass_i         (last_pass),
       .victim_found_i      (t3_victim_found_q),
+      .unshared_way_i      (t3_unshared_way_q),
       .victim_way_i        (t3_victim_way_q),
       .age_i               (t3_age_q),
       .victim_line_i       (t3_victim_line_q),
@@ -803,14 +813,16 @@ module bxw_tagpipe
 
   // younger ops of a line sent back behind a replayed op wait for an unblock
   // pulse that no freed resource may ever give, so a replayed op that leaves
-  // T3 releases them itself
+  // T3 releases them itself. A miss sent back to choose its victim again is
+  // released the same way.
   logic unblock_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unblock_q <= 1'b0;
     end else begin
-      unblock_q <= retire_o && t3_op_q.src == SrcReplay && !replay;
+      unblock_q <= (retire_o && t3_op_q.src == SrcReplay && !replay) ||
+                   (replay && replay_wait == WaitVictim);
     end
   end
 
@@ -897,10 +909,14 @@ module bxw_tagpipe
     t2_valid_q && !t2_move |-> cmd_almost_full_i || hold);
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid_o |-> !cmd_almost_full_i);
 
-  // handshakes
+  // handshakes, where a failed fill may mark the waiting issue op in place
+  op_t issue_op_marked;
+
+  assign issue_op_marked = fill_error_mark(issue_op_i, fill_error_o, fill_error_line_o);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_valid_i && !issue_ready_o |=> issue_valid_i && $stable(
-      issue_op_i
+    issue_valid_i && !issue_ready_o |=> issue_valid_i && issue_op_i == $past(
+      issue_op_marked
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     inject_valid_i && !inject_ready_o |=> inject_valid_i && $stable(

@@ -34,6 +34,7 @@ module bxw_tagpipe_decide
     input logic                     access_i,
     input logic                     last_pass_i,
     input logic                     victim_found_i,
+    input logic                     unshared_way_i,
     input logic [     WayWidth-1:0] victim_way_i,
     input logic [    RrpvWidth-1:0] age_i,
     input logic [LineAddrWidth-1:0] victim_line_i,
@@ -259,8 +260,16 @@ module bxw_tagpipe_decide
           end else if (alloc_ready_i && (!evict_create || evict_job_ok_i)) begin
             outcome = system_store ? OutcomeFetch : OutcomeAllocate;
           end else begin
+            // a shared victim without an eviction job is chosen again once, with the
+            // preference for lines without sharers, before the miss waits for a job
             outcome = OutcomeReplay;
-            replay_wait_o = alloc_ready_i ? WaitEvictJob : WaitMshr;
+            if (!alloc_ready_i) begin
+              replay_wait_o = WaitMshr;
+            end else if (unshared_way_i && op_i.replay_wait != WaitVictim) begin
+              replay_wait_o = WaitVictim;
+            end else begin
+              replay_wait_o = WaitEvictJob;
+            end
           end
         end
       endcase

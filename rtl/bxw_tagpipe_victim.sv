@@ -13,6 +13,7 @@ module bxw_tagpipe_victim
     input  logic                                low_budget_i,
     input  logic                                fill_i,
     output logic                                found_o,
+    output logic                                unshared_o,
     output logic [ WayWidth-1:0]                way_o,
     output logic [RrpvWidth-1:0]                age_o
 );
@@ -34,6 +35,9 @@ module bxw_tagpipe_victim
   assign eligible_ways = valid_i & ~busy_i;
   assign unshared_ways = eligible_ways & ~shared_i;
   assign clean_ways = unshared_ways & ~dirty_i;
+
+  // any way a retried miss could take without an eviction job
+  assign unshared_o = |unshared_ways;
 
   // a victim fill may only displace a clean line without sharers
   always_comb begin

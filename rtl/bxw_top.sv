@@ -336,7 +336,8 @@ module bxw_top
       .replay_waiting_o    (replay_waiting),
       .evict_waiting_o     (evict_waiting),
       .init_done_i         (init_done),
-      .unblock_i           (unblock)
+      .unblock_i           (unblock),
+      .hold_release_i      (binv_unblock)
   );
 
   // tag pipeline

@@ -437,3 +437,76 @@ BXW_TEST(system_store_fill_error) {
     ERROR("%s: %d injected errors were never taken", name, tb.mem.pending_read_errors());
   finish(tb);
 }
+
+BXW_TEST(system_store_later_fill_error) {
+  boot(tb);
+  const char* name = "system store later fill error";
+  const int rounds = 8;
+  int store_errors = 0;
+  int read_errors = 0;
+  int failed_fills = 0;
+  int overlaps = 0;
+
+  for (int round = 0; round < rounds; round++) {
+    uint32_t set = static_cast<uint32_t>(140 + round) % kCfg.sets;
+    uint64_t line = tb.fresh_line(set);
+    uint64_t start = tb.cycle;
+    uint64_t errors_before = tb.mem.read_error_count;
+
+    // a read fetches the line while the system-scope store waits for that fill
+    tb.mem.hold_reads(line);
+    tb.l1[0]->load(line * kLineBytes, kScopeGpu);
+    if (!tb.run_until([&] { return tb.mem.first_ar(line, start) != 0; }, 2000, "the first fetch of the line")) break;
+    Completion store;
+    bool store_done = false;
+    tb.l1[1]->store(line * kLineBytes + 32, 0x00ffff00u, random_sector(tb.rng), kScopeSystem,
+                    [&](const Completion& c) {
+                      store = c;
+                      store_done = true;
+                    },
+                    kAllowOk | kAllowBusError);
+    tb.run(20);
+
+    // the next fetch of the line fails, and the first one completes
+    tb.mem.fail_read(line);
+    tb.mem.release_reads(line);
+    tb.run(static_cast<uint64_t>(round * 3));
+
+    // a system-scope atomic takes the line out of the slice, and a later read fetches it again
+    tb.l1[2]->atomic(line * kLineBytes + 64, kAmoAdd, 0, 0, 0, kScopeSystem);
+    tb.run(6);
+    Completion later;
+    bool later_done = false;
+    tb.l1[kCfg.num_sm - 1]->load(line * kLineBytes + 96, kScopeGpu,
+                                 [&](const Completion& c) {
+                                   later = c;
+                                   later_done = true;
+                                 },
+                                 kAllowOk | kAllowBusError);
+    if (!tb.run_until([&] { return store_done && later_done; }, 20000, "the store and the later read")) break;
+    tb.drain();
+
+    // one fill failed at most, and it answers only the requests that fetched or met it
+    int failed = static_cast<int>(tb.mem.read_error_count - errors_before);
+    failed_fills += failed;
+    bool store_error = store.status == kStatusBusError;
+    bool later_error = later.status == kStatusBusError;
+    store_errors += store_error;
+    uint64_t refetch = tb.mem.first_ar(line, tb.mem.first_ar(line, start) + 1);
+    if (failed && refetch && refetch < store.first_valid) overlaps++;
+    read_errors += later_error;
+    if (store_error && later_error)
+      ERROR("%s: round %d, one failed fill answered both the store, whose own fill succeeded, and a later read", name,
+            round);
+    if (failed > 1) ERROR("%s: round %d, %d fills failed with one error injected", name, round, failed);
+    if ((store_error || later_error) && !failed)
+      ERROR("%s: round %d, a bus error without a failed fill", name, round);
+    DEBUG("%s: round %d, store %s, later read %s, failed fill %d", name, round, status_name(store.status),
+          status_name(later.status), failed);
+  }
+  INFO("%s: %d rounds, %d failed fills (%d fetched before the store was answered), %d stores and %d later reads "
+       "answered with a bus error",
+       name, rounds, failed_fills, overlaps, store_errors, read_errors);
+  if (failed_fills == 0) ERROR("%s: no later fill of the line failed, so the case was not reached", name);
+  finish(tb);
+}

@@ -45,7 +45,7 @@ package bxw_pkg;
       ReadHolds: 16,
       HeldResps: 40,
       LinkCredits: 8,
-      ReplayDepth: 8,
+      ReplayDepth: 16,
       SmQueueDepth: 2,
       RspQueueDepth: 4,
       AxiDataWidth: 256,
@@ -70,7 +70,7 @@ package bxw_pkg;
       ReadHolds: 16,
       HeldResps: 28,
       LinkCredits: 8,
-      ReplayDepth: 8,
+      ReplayDepth: 16,
       SmQueueDepth: 2,
       RspQueueDepth: 4,
       AxiDataWidth: 128,
@@ -257,11 +257,12 @@ package bxw_pkg;
   } op_type_e;
 
   // what a replayed op waits for
-  typedef enum logic [1:0] {
-    WaitMshr     = 2'd0,
-    WaitReadHold = 2'd1,
-    WaitEvictJob = 2'd2,
-    WaitOrder    = 2'd3
+  typedef enum logic [2:0] {
+    WaitMshr     = 3'd0,
+    WaitReadHold = 3'd1,
+    WaitEvictJob = 3'd2,
+    WaitOrder    = 3'd3,
+    WaitVictim   = 3'd4
   } replay_wait_e;
 
   typedef struct packed {

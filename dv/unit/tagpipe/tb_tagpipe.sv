@@ -593,16 +593,24 @@ module tb_tagpipe;
     fail("tracker stand-in full");
   endtask
 
-  // plain srrip on the reference state
-  function automatic int srrip_victim(logic [SetWidth-1:0] set, output int age);
+  // plain srrip on the reference state, over the ways without sharers when they are preferred
+  function automatic int srrip_victim(logic [SetWidth-1:0] set, output int age,
+                                      input bit unshared_first = 1'b0);
     int best;
+    bit unshared_any;
     age  = 0;
     best = -1;
+    unshared_any = 1'b0;
     for (int w = 0; w < Cfg.Ways; w++) begin
       if (!model[set][w].valid && !model[set][w].busy) return w;
     end
     for (int w = 0; w < Cfg.Ways; w++) begin
-      if (model[set][w].valid && !model[set][w].busy) begin
+      unshared_any |= model[set][w].valid && !model[set][w].busy && model[set][w].sharers == '0 &&
+          !model[set][w].inv_pending;
+    end
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      if (model[set][w].valid && !model[set][w].busy && !(unshared_first && unshared_any &&
+          (model[set][w].sharers != '0 || model[set][w].inv_pending))) begin
         if (best < 0 || model[set][w].rrpv > model[set][best].rrpv) best = w;
       end
     end
@@ -1268,7 +1276,7 @@ module tb_tagpipe;
         if (way >= 0) begin
           mshr_cause |= model[set][way].busy;
         end else begin
-          victim = srrip_victim(set, age);
+          victim = srrip_victim(set, age, op.src == SrcReplay && op.replay_wait == WaitVictim);
           mshr_cause |= victim < 0;
           // outside strict mode any valid way that is not busy may be the victim
           for (int w = 0; w < Cfg.Ways && victim >= 0; w++) begin
@@ -1294,6 +1302,7 @@ module tb_tagpipe;
         WaitOrder:    needed = order_cause;
         WaitReadHold: needed = hold_cause;
         WaitEvictJob: needed = evict_cause;
+        WaitVictim:   needed = evict_cause && !(op.src == SrcReplay && op.replay_wait == WaitVictim);
         default:      needed = mshr_cause;
       endcase
       expect_true(needed || fetch, $sformatf(
@@ -1430,7 +1439,7 @@ module tb_tagpipe;
       int chosen;
       int victim_job;
       bit dirty;
-      victim = srrip_victim(set, age);
+      victim = srrip_victim(set, age, op.src == SrcReplay && op.replay_wait == WaitVictim);
       chosen = int'(s.alloc.frame[WayWidth-1:0]);
       expect_true(
           s.alloc.new_frame && s.alloc.fill_sectors == '1 &&
@@ -1755,7 +1764,8 @@ module tb_tagpipe;
                   !s.mark_valid && !s.update_valid && s.events == '0 && !s.fill_error,
           "output without an op leaving T3");
     end
-    unblock_expected = replay_left;
+    // a miss sent back to choose its victim again releases the replays itself
+    unblock_expected = replay_left || (s.replay_valid && s.replay_op.replay_wait == WaitVictim);
     credits_back += int'(s.credit);
     if (s.mark_valid) filter[filter_slot(s.mark_line)] = 1'b1;
 
@@ -2442,7 +2452,8 @@ module tb_tagpipe;
     expect_kept(r2, "absent line", d0, 6, 0);
     expect_read(r, "line placed by a victim fill", d0, 6, 1'b1, 1'b0);
 
-    // eviction of a line with sharers
+    // eviction of a line with sharers, with an eviction job offered (the misses that find
+    // none are checked further down)
     m = dir_lines[1][Cfg.Ways];
     v = dir_lines[1][2];
     for (int w = 0; w < Cfg.Ways; w++) begin
@@ -2451,13 +2462,8 @@ module tb_tagpipe;
     end
     write_tag_ram(d1);
     settle();
-    evict_knob = 1'b0;
     op = directed_op(ReqRead, 3, m, 0, d1);
     run_op(op, r);
-    expect_true(r.replay_valid && !r.alloc_valid && !r.job_valid,
-                "directed: eviction without an offered job not replayed");
-    evict_knob = 1'b1;
-    wait_leave(op.req.tag, r);
     expect_true(r.alloc_valid && r.alloc.new_frame && r.alloc.frame == frame(d1, 2
                 ) && r.alloc.wait_victim && r.alloc.wait_victim_job == JobIdWidth'(r.job_index) &&
                     !r.alloc.wait_own,
@@ -2611,8 +2617,29 @@ module tb_tagpipe;
     settle();
 
     // misses waiting for an eviction job
+    // a miss in a set with a line without sharers chooses its victim again
     for (int w = 0; w < Cfg.Ways; w++) begin
       load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0, w == 0 ? sms(3) : '0,
+               w == 0 ? 2'd3 : 2'd0);
+    end
+    write_tag_ram(d1);
+    settle();
+    evict_knob = 1'b0;
+    replays_parked = 1'b1;
+    first = directed_op(ReqRead, 4, dir_lines[1][Cfg.Ways+3], 0, d1);
+    run_op(first, r);
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitVictim && !r.job_valid,
+                "directed: shared victim without an eviction job not chosen again");
+    replays_parked = 1'b0;
+    wait_leave(first.req.tag, r);
+    expect_true(r.alloc_valid && !r.job_valid && r.alloc.frame[WayWidth-1:0] != '0,
+                "directed: a miss chosen again did not take a line without sharers");
+    evict_knob = 1'b1;
+    settle();
+
+    // misses in a set whose every line has sharers wait for an eviction job
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0, w == 0 ? sms(3) : sms(4),
                w == 0 ? 2'd3 : 2'd0);
       load_way(d2, w, dir_lines[2][w], ModeInclusive, 4'hf, 4'h0, '0, 2'd0);
     end
@@ -2641,7 +2668,9 @@ module tb_tagpipe;
                 "directed: replayed miss did not take the eviction job");
     job_finish(int'(r.job_cmd.index), 1'b0);
     wait_leave(second.req.tag, r);
-    expect_true(r.alloc_valid, "directed: second replayed miss did not allocate");
+    expect_true(r.alloc_valid && r.job_valid && r.job_cmd.create,
+                "directed: second replayed miss did not allocate with an eviction job");
+    job_finish(int'(r.job_cmd.index), 1'b0);
     settle();
 
     // a miss waiting for an mshr

@@ -591,6 +591,28 @@ it in the T2 lookup is past T3 before it can be reused. T3 also confirms every
 index against the live table (live and same line), so a stale index is never
 merged into.
 
+The job command of T3 is registered in ``bxw_binv`` and written into the table
+one cycle later, so no T3 decision reaches the table, the free list or the
+eviction count in the cycle in which it is made. In the cycle in which the
+command waits in its register, the unit answers as if it had been written:
+
+* a created job matches both CAM lookups and is reported live by its index.
+  Its line is written into the table with the rest of the command, so the
+  status port returns the line only from the next cycle. T3 asks for such a job only through the
+  correction for the store job in T4, which knows the line and takes the
+  liveness alone.
+* a merge that adds SMs to a job whose vectors have just emptied keeps the job
+  live and out of the free list.
+* the offered free index and the eviction-class offer each have a second
+  choice that excludes the waiting create, and that choice is offered in the
+  cycle after a create.
+
+A merge adds only SMs that are in neither vector and that did not acknowledge
+the job in the cycle of the command, which is the vector that T3 saw. The
+first invalidation of a new or merged SM leaves one cycle later than it would
+from a table written at T3. A reused index becomes visible to the lookups no
+earlier than before, so the four-cycle quarantine still holds.
+
 Capacity is reserved in classes. A store or atomic takes an issue credit at
 the ingress (``Cfg.IssueCredits``), which covers one job and one held
 response. Eviction jobs are limited to ``Cfg.EvictJobs`` and are checked at
@@ -695,6 +717,13 @@ round-robin order. An entry stores the full 32-bit monitor epoch number, and
 the age of an entry is found by equality compares with the current number and
 the two before it, so no subtractor is needed.
 
+Each entry also stores its sharing degree, the number of bits set in its
+presence bitmap. T3 increments it in the update that sets a new presence bit
+and clears it with the bitmap when the entry enters a new epoch, so T2 only
+selects the degree of the hit way and no population count sits behind the T2
+forwarding. The assertion ``written_degree_matches`` checks the stored degree
+against the bitmap on every write.
+
 The two victim write filters are flop vectors of ``Cfg.FilterBits`` bits
 indexed by an XOR fold of the line address into 10 bits. A store or atomic performed at T3 sets
 its bit in the current filter, and the filters rotate when ``epoch_o``
@@ -743,17 +772,19 @@ Additional signals
    * - tagpipe to binv
      - ``job_status_index``, ``victim_status_index`` (T3), with
        ``job_status``, ``victim_status`` (``job_status_t``) back
-     - Live state of the looked-up jobs from the registered table.
+     - Live state of the looked-up jobs from the registered table and the
+       registered job command.
    * - binv to tagpipe
      - ``job_ok``, ``job_index``, ``evict_job_ok``, ``held_index``,
        ``read_hold_ok``
-     - Registered offers. ``job_index`` and ``held_index`` are free
-       entries. ``evict_job_ok`` and ``read_hold_ok`` are true while at
-       least one eviction job or eight read slots remain after the
-       allocation of the current cycle.
+     - Registered offers, with ``job_index`` and ``evict_job_ok`` chosen
+       between two registers by the registered job command. ``job_index``
+       and ``held_index`` are free entries. ``evict_job_ok`` and
+       ``read_hold_ok`` are true while at least one eviction job or eight
+       read slots remain after the allocation of the current cycle.
    * - tagpipe to binv
      - ``job_valid``, ``job_cmd`` (``job_cmd_t``)
-     - One job command at T3.
+     - One job command at T3, written into the table in the next cycle.
    * - binv to tagpipe
      - ``jobdone_valid``, ``jobdone_op`` (``op_t``), with ``jobdone_ready``
        back

@@ -119,10 +119,11 @@ module bxw_binv
   // job table
   logic     [           Jobs-1:0] valid_q;
   logic     [           Jobs-1:0] store_q;
-  logic     [  LineAddrWidth-1:0] line_q              [      Jobs];
-  logic     [  MaxSetIdWidth-1:0] set_q               [      Jobs];
-  logic     [          NumSm-1:0] send_q              [      Jobs];
-  logic     [          NumSm-1:0] ack_q               [      Jobs];
+  logic     [  LineAddrWidth-1:0] line_q               [      Jobs];
+  logic     [  MaxSetIdWidth-1:0] set_q                [      Jobs];
+  logic     [          NumSm-1:0] send_q               [      Jobs];
+  logic     [          NumSm-1:0] ack_q                [      Jobs];
+  logic     [           Jobs-1:0] merge_live;
   logic     [           Jobs-1:0] live;
   logic     [           Jobs-1:0] dead;
 
@@ -131,23 +132,36 @@ module bxw_binv
   logic     [  JobCountWidth-1:0] avail_count_q;
   logic                           job_ok_q;
   logic     [  JobIndexWidth-1:0] job_index_q;
+  logic                           job_second_ok_q;
+  logic     [  JobIndexWidth-1:0] job_second_index_q;
   logic     [EvictCountWidth-1:0] evict_count_q;
-  logic                           evict_job_ok_q;
+  logic                           evict_ok_q;
+  logic                           evict_second_ok_q;
   logic     [     Quarantine-1:0] quarantine_valid_q;
   logic     [     Quarantine-1:0] quarantine_store_q;
-  logic     [  JobIndexWidth-1:0] quarantine_index_q  [Quarantine];
+  logic     [  JobIndexWidth-1:0] quarantine_index_q   [Quarantine];
   logic                           evict_retired_q;
   logic                           low_budget_q;
 
-  // commands and events of this cycle
+  // command register and the events of this cycle
+  logic                           command_valid_q;
+  logic                           command_create_q;
+  logic                           command_store_q;
+  logic     [  JobIndexWidth-1:0] command_index_q;
+  logic     [  LineAddrWidth-1:0] command_line_q;
+  logic     [  MaxSetIdWidth-1:0] command_set_q;
+  logic     [          NumSm-1:0] command_sms_q;
+  logic     [          NumSm-1:0] command_acked_q;
   logic                           create;
   logic                           merge;
   logic     [  JobIndexWidth-1:0] command_index;
   logic     [          NumSm-1:0] command_sms;
-  logic     [          NumSm-1:0] ack_clear           [      Jobs];
-  logic     [          NumSm-1:0] send_clear          [      Jobs];
-  logic     [           Jobs-1:0] pending             [     NumSm];
-  logic     [           Jobs-1:0] sent                [     NumSm];
+  logic                           created_match;
+  logic                           created_victim_match;
+  logic     [          NumSm-1:0] ack_clear            [      Jobs];
+  logic     [          NumSm-1:0] send_clear           [      Jobs];
+  logic     [           Jobs-1:0] pending              [     NumSm];
+  logic     [           Jobs-1:0] sent                 [     NumSm];
   logic     [           Jobs-1:0] free_candidates;
   logic     [           Jobs-1:0] free_grant;
   logic     [  JobIndexWidth-1:0] free_index;
@@ -157,9 +171,12 @@ module bxw_binv
   logic     [  JobIndexWidth-1:0] retire_index;
   logic                           retire_evict;
   logic     [           Jobs-1:0] retire_onehot;
-  logic     [           Jobs-1:0] avail_kept;
-  logic     [           Jobs-1:0] avail_taken;
-  logic     [EvictCountWidth-1:0] evict_kept;
+  logic     [           Jobs-1:0] avail_next;
+  logic     [           Jobs-1:0] avail_offered;
+  logic                           offer_ok;
+  logic     [  JobIndexWidth-1:0] offer_index;
+  logic     [EvictCountWidth-1:0] evict_next;
+  logic                           evict_offer_ok;
   logic                           token_low;
   logic                           read_released;
   logic     [      SlotWidth-1:0] held_slot_offer;
@@ -177,24 +194,61 @@ module bxw_binv
   jobdone_t                       jobdone_in;
   jobdone_t                       jobdone_head;
 
-  // live jobs
+  // The command from T3 is registered and applied one cycle later. The
+  // lookups and the offers below count the registered command as applied, so
+  // T2 and T3 see the table as if it had been written at the T3 edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      command_valid_q <= 1'b0;
+    end else begin
+      command_valid_q <= job_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    command_create_q <= job_cmd_i.create;
+    command_store_q  <= job_cmd_i.store;
+    command_index_q  <= job_cmd_i.index[JobIndexWidth-1:0];
+    command_line_q   <= job_cmd_i.line;
+    command_set_q    <= job_cmd_i.set;
+    command_sms_q    <= job_cmd_i.sms[NumSm-1:0];
+    // sms that acknowledge the merged job in the command cycle are not added again
+    for (int unsigned sm = 0; sm < NumSm; sm++) begin
+      command_acked_q[sm] <= ack_valid_i[sm] && ack_i[sm].job == job_cmd_i.index;
+    end
+  end
+
+  assign create        = command_valid_q && command_create_q;
+  assign merge         = command_valid_q && !command_create_q;
+  assign command_index = command_index_q;
+  assign command_sms   = command_sms_q & ~command_acked_q;
+
+  // live jobs, with a registered merge that adds sms to a job whose vectors just emptied
   always_comb begin
     for (int unsigned job = 0; job < Jobs; job++) begin
-      live[job] = valid_q[job] && (send_q[job] | ack_q[job]) != '0;
+      merge_live[job] = merge && command_sms != '0 && command_index == JobIndexWidth'(job);
+      live[job] = valid_q[job] && ((send_q[job] | ack_q[job]) != '0 || merge_live[job]);
       dead[job] = valid_q[job] && !live[job];
     end
   end
 
   // lookup by line, and by set and tag for the victim, whose tag arrives late
+  assign created_match = create && command_line_q == job_cam_line_i;
+  assign created_victim_match = create && command_set_q == victim_cam_set_i && TagWidth'(line_tag(
+      Cfg, command_line_q
+  )) == victim_cam_tag_i;
+
   always_comb begin
     logic [Jobs-1:0] job_match;
     logic [Jobs-1:0] victim_set_match;
     logic [Jobs-1:0] victim_match;
     for (int unsigned job = 0; job < Jobs; job++) begin
-      job_match[job] = live[job] && line_q[job] == job_cam_line_i;
+      job_match[job] = (live[job] && line_q[job] == job_cam_line_i) ||
+          (created_match && command_index == JobIndexWidth'(job));
       victim_set_match[job] = live[job] && set_q[job] == victim_cam_set_i;
-      victim_match[job] = victim_set_match[job] &&
-          TagWidth'(line_tag(Cfg, line_q[job])) == victim_cam_tag_i;
+      victim_match[job] = (victim_set_match[job] &&
+                           TagWidth'(line_tag(Cfg, line_q[job])) == victim_cam_tag_i) ||
+          (created_victim_match && command_index == JobIndexWidth'(job));
     end
     job_cam_hit_o      = job_match != '0;
     job_cam_index_o    = JobIdWidth'(encode_job(job_match));
@@ -202,23 +256,23 @@ module bxw_binv
     victim_cam_index_o = JobIdWidth'(encode_job(victim_match));
   end
 
-  // state of one job
+  // state of one job. A job created by the registered command is live but its
+  // line is not written yet, so T3 takes the line from the operation in T4.
   always_comb begin
     logic [JobIndexWidth-1:0] job_index;
     logic [JobIndexWidth-1:0] victim_index;
-    job_index            = job_status_index_i[JobIndexWidth-1:0];
-    victim_index         = victim_status_index_i[JobIndexWidth-1:0];
-    job_status_o.live    = 32'(job_status_index_i) < Jobs && live[job_index];
-    job_status_o.line    = line_q[job_index];
-    victim_status_o.live = 32'(victim_status_index_i) < Jobs && live[victim_index];
+    logic                     job_created;
+    logic                     victim_created;
+    job_index = job_status_index_i[JobIndexWidth-1:0];
+    victim_index = victim_status_index_i[JobIndexWidth-1:0];
+    job_created = create && job_status_index_i == JobIdWidth'(command_index);
+    victim_created = create && victim_status_index_i == JobIdWidth'(command_index);
+    job_status_o.live = 32'(job_status_index_i) < Jobs && (live[job_index] || job_created);
+    job_status_o.line = line_q[job_index];
+    victim_status_o.live = 32'(victim_status_index_i) < Jobs &&
+        (live[victim_index] || victim_created);
     victim_status_o.line = line_q[victim_index];
   end
-
-  // command decode
-  assign create        = job_valid_i && job_cmd_i.create;
-  assign merge         = job_valid_i && !job_cmd_i.create;
-  assign command_index = job_cmd_i.index[JobIndexWidth-1:0];
-  assign command_sms   = job_cmd_i.sms[NumSm-1:0];
 
   // acknowledges and sends by job
   always_comb begin
@@ -276,7 +330,7 @@ module bxw_binv
       for (int unsigned job = 0; job < Jobs; job++) begin
         if (create && command_index == JobIndexWidth'(job)) begin
           valid_q[job] <= 1'b1;
-          store_q[job] <= job_cmd_i.store;
+          store_q[job] <= command_store_q;
           send_q[job]  <= command_sms;
           ack_q[job]   <= '0;
         end else begin
@@ -298,8 +352,8 @@ module bxw_binv
 
   always_ff @(posedge clk_i) begin
     if (create) begin
-      line_q[command_index] <= job_cmd_i.line;
-      set_q[command_index]  <= job_cmd_i.set;
+      line_q[command_index] <= command_line_q;
+      set_q[command_index]  <= command_set_q;
     end
   end
 
@@ -332,33 +386,45 @@ module bxw_binv
     end
   end
 
-  // the create arrives late from t3, so both outcomes of each offer are formed ahead of it
-  assign avail_kept  = avail_q | retire_onehot;
-  assign avail_taken = avail_kept & ~(Jobs'(1) << job_index_q);
-  assign evict_kept  = evict_count_q - EvictCountWidth'(retire_evict);
+  // The index taken by the registered create is still in avail_q, so each
+  // offer keeps a second choice for the cycle after a create.
+  assign offer_ok = create ? job_second_ok_q : job_ok_q;
+  assign offer_index = create ? job_second_index_q : job_index_q;
+  assign evict_offer_ok = (create && !command_store_q) ? evict_second_ok_q : evict_ok_q;
+
+  assign avail_next = (avail_q | retire_onehot) & ~(create ? Jobs'(1) << command_index : Jobs'(0));
+  assign avail_offered = avail_next & ~(Jobs'(1) << offer_index);
+  assign evict_next = evict_count_q - EvictCountWidth'(retire_evict) +
+      EvictCountWidth'(create && !command_store_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      avail_q         <= '1;
-      avail_count_q   <= JobCountWidth'(Jobs);
-      job_ok_q        <= 1'b1;
-      job_index_q     <= '0;
-      evict_count_q   <= '0;
-      evict_job_ok_q  <= 1'b1;
-      evict_retired_q <= 1'b0;
-      low_budget_q    <= 1'b0;
+      avail_q            <= '1;
+      avail_count_q      <= JobCountWidth'(Jobs);
+      job_ok_q           <= 1'b1;
+      job_index_q        <= '0;
+      job_second_ok_q    <= 1'b1;
+      job_second_index_q <= JobIndexWidth'(1);
+      evict_count_q      <= '0;
+      evict_ok_q         <= 1'b1;
+      evict_second_ok_q  <= Cfg.EvictJobs > 1;
+      evict_retired_q    <= 1'b0;
+      low_budget_q       <= 1'b0;
     end else begin
-      avail_q <= create ? avail_taken : avail_kept;
+      avail_q <= avail_next;
       avail_count_q <= avail_count_q + JobCountWidth'(retire) - JobCountWidth'(create);
-      job_ok_q <= create ? avail_taken != '0 : avail_kept != '0;
-      job_index_q <= create ? first_job(avail_taken) : first_job(avail_kept);
-      evict_count_q <= (create && !job_cmd_i.store) ? evict_kept + 1'b1 : evict_kept;
-      evict_job_ok_q  <= (create && !job_cmd_i.store) ? 32'(evict_kept) + 1 < Cfg.EvictJobs :
-          32'(evict_kept) < Cfg.EvictJobs;
+      job_ok_q <= avail_next != '0;
+      job_index_q <= first_job(avail_next);
+      job_second_ok_q <= avail_offered != '0;
+      job_second_index_q <= first_job(avail_offered);
+      evict_count_q <= evict_next;
+      evict_ok_q <= 32'(evict_next) < Cfg.EvictJobs;
+      evict_second_ok_q <= 32'(evict_next) + 1 < Cfg.EvictJobs;
       evict_retired_q <= retire_evict;
       // with the eviction class full, a miss whose victim has sharers is
       // replayed until an eviction job frees
-      low_budget_q <= token_low || avail_count_q < JobCountWidth'(LowJobs) || !evict_job_ok_q;
+      low_budget_q <= token_low || avail_count_q - JobCountWidth'(create) < JobCountWidth'(LowJobs) ||
+          !evict_offer_ok;
     end
   end
 
@@ -403,7 +469,7 @@ module bxw_binv
       .hold_valid_i    (job_valid_i && job_cmd_i.hold),
       .hold_slot_i     (job_cmd_i.held[SlotWidth-1:0]),
       .hold_read_i     (job_cmd_i.hold_read),
-      .hold_job_i      (command_index),
+      .hold_job_i      (job_cmd_i.index[JobIndexWidth-1:0]),
       .freed_valid_i   (free_valid),
       .freed_index_i   (free_index),
       .retired_valid_i (retire),
@@ -445,9 +511,9 @@ module bxw_binv
   );
 
   // outputs
-  assign job_ok_o         = job_ok_q;
-  assign job_index_o      = JobIdWidth'(job_index_q);
-  assign evict_job_ok_o   = evict_job_ok_q;
+  assign job_ok_o         = offer_ok;
+  assign job_index_o      = JobIdWidth'(offer_index);
+  assign evict_job_ok_o   = evict_offer_ok;
   assign held_index_o     = MaxHeldIdWidth'(held_slot_offer);
   assign job_done_valid_o = free_valid;
   assign job_done_index_o = JobIdWidth'(free_index);
@@ -461,6 +527,18 @@ module bxw_binv
   logic command_line_live;
   logic [Jobs-1:0] occupied;
   int unsigned quarantined_evictions;
+
+  // the command at the port, checked against the table as T3 saw it
+  logic arriving_create;
+  logic arriving_merge;
+  logic [JobIndexWidth-1:0] arriving_index;
+  logic arriving_target_live;
+
+  assign arriving_create = job_valid_i && job_cmd_i.create;
+  assign arriving_merge = job_valid_i && !job_cmd_i.create;
+  assign arriving_index = job_cmd_i.index[JobIndexWidth-1:0];
+  assign arriving_target_live = (live[arriving_index] && line_q[arriving_index] == job_cmd_i.line) ||
+      (create && command_index == arriving_index && command_line_q == job_cmd_i.line);
 
   always_comb begin
     for (int unsigned job = 0; job < Jobs; job++) begin
@@ -482,6 +560,9 @@ module bxw_binv
         command_line_live = 1'b1;
       end
     end
+    if (create && command_line_q == job_cmd_i.line) begin
+      command_line_live = 1'b1;
+    end
     for (int unsigned stage = 0; stage < Quarantine; stage++) begin
       if (quarantine_valid_q[stage] && !quarantine_store_q[stage]) begin
         quarantined_evictions++;
@@ -495,37 +576,39 @@ module bxw_binv
 
   a_create_free_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      create |-> job_ok_q && command_index == job_index_q && job_cmd_i.index == job_index_o &&
-      avail_q[command_index] && !valid_q[command_index])
+      arriving_create |-> offer_ok && job_cmd_i.index == job_index_o && avail_q[arriving_index] &&
+      !valid_q[arriving_index] && !(create && command_index == arriving_index))
   else $error("bxw_binv: create did not take the offered free index");
 
   a_create_new_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) create |-> !command_line_live)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arriving_create |-> !command_line_live)
   else $error("bxw_binv: create for a line that has a live job");
 
   // the victim lookup takes set and tag for the line
   a_create_set_of_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) create |-> job_cmd_i.set == set_hash(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arriving_create |-> job_cmd_i.set == set_hash(
       Cfg, job_cmd_i.line
   ))
   else $error("bxw_binv: job created with a set that is not the hash of its line");
 
   a_create_has_sms :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) create |-> command_sms != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arriving_create |-> job_cmd_i.sms[NumSm-1:0] != '0)
   else $error("bxw_binv: create without an sm to invalidate");
 
   a_create_eviction_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) create && !job_cmd_i.store |-> evict_job_ok_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arriving_create && !job_cmd_i.store |-> evict_offer_ok)
   else $error("bxw_binv: eviction job created while none was offered");
 
   a_store_job_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      create && job_cmd_i.store |-> job_cmd_i.hold && !job_cmd_i.hold_read)
+      arriving_create && job_cmd_i.store |-> job_cmd_i.hold && !job_cmd_i.hold_read)
   else $error("bxw_binv: store job created without its store hold");
 
   a_merge_live_same_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge |-> 32'(job_cmd_i.index) < Jobs && live[command_index] && line_q[command_index] == job_cmd_i.line)
+      arriving_merge |-> 32'(job_cmd_i.index) < Jobs && arriving_target_live)
   else
     $error(
         "bxw_binv: merge into job %0d, which is not live on that line", $sampled(job_cmd_i.index)

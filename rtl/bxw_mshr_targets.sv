@@ -557,7 +557,6 @@ module bxw_mshr_targets
     target_op.credit    = s2_record_q.target.credit;
     target_op.mshr      = MaxMshrIdWidth'(s2_index_q);
     target_op.last      = s2_last_q;
-    target_op.pool      = s2_record_q.target.pool;
   end
 
   // output queues; credits count the operations already launched toward them

@@ -75,6 +75,7 @@ module bxw_share
     logic                         valid;
     logic [RegionTagWidth-1:0]    tag;
     logic [Cfg.NumSm-1:0]         present;
+    logic [DegreeWidth-1:0]       degree;
     logic [CountWidth-1:0]        low_count;
     line_mode_e                   mode;
     logic [MonitorEpochWidth-1:0] epoch;
@@ -96,15 +97,6 @@ module bxw_share
     return folded;
   endfunction
 
-  function automatic logic [DegreeWidth-1:0] degree_of(logic [Cfg.NumSm-1:0] present);
-    logic [DegreeWidth-1:0] degree;
-    degree = '0;
-    for (int unsigned sm = 0; sm < Cfg.NumSm; sm++) begin
-      degree += DegreeWidth'(present[sm]);
-    end
-    return degree;
-  endfunction
-
   function automatic age_e age_of(
       logic [MonitorEpochWidth-1:0] written, logic [MonitorEpochWidth-1:0] now,
       logic [MonitorEpochWidth-1:0] one_before, logic [MonitorEpochWidth-1:0] two_before);
@@ -115,7 +107,7 @@ module bxw_share
   endfunction
 
   // the finished epoch has the entry's degree, every skipped one degree zero
-  function automatic entry_t evaluate(entry_t entry, age_e age, logic [DegreeWidth-1:0] degree,
+  function automatic entry_t evaluate(entry_t entry, age_e age,
                                       logic [ThresholdWidth-1:0] threshold);
     entry_t result;
     logic [CountWidth-1:0] count;
@@ -124,10 +116,10 @@ module bxw_share
     count  = entry.low_count;
     mode   = entry.mode;
     if (age != AgeCurrent) begin
-      if (ThresholdWidth'(degree) >= threshold) begin
+      if (ThresholdWidth'(entry.degree) >= threshold) begin
         mode  = ModeInclusive;
         count = '0;
-      end else if (degree <= DegreeWidth'(1)) begin
+      end else if (entry.degree <= DegreeWidth'(1)) begin
         count = (count >= CountExclusive) ? CountExclusive : count + 1'b1;
       end else begin
         count = '0;
@@ -147,6 +139,7 @@ module bxw_share
         mode = ModeExclusive;
       end
       result.present = '0;
+      result.degree  = '0;
     end
     result.low_count = count;
     result.mode = mode;
@@ -182,7 +175,6 @@ module bxw_share
   set_word_t                          t2_word;
   logic       [             Ways-1:0] t2_match;
   age_e                               t2_age                 [         Ways];
-  logic       [      DegreeWidth-1:0] t2_degree              [         Ways];
   logic                               t2_hit;
   logic       [         WayWidth-1:0] t2_hit_way;
   logic                               t2_same_set_ahead;
@@ -198,7 +190,6 @@ module bxw_share
   logic       [         WayWidth-1:0] t3_hit_way_q;
   entry_t                             t3_hit_entry_q;
   age_e                               t3_hit_age_q;
-  logic       [      DegreeWidth-1:0] t3_hit_degree_q;
   logic                               t3_same_set_ahead_q;
   logic                               t3_same_region_ahead_q;
   age_e                               t3_ahead_age_q;
@@ -210,13 +201,11 @@ module bxw_share
   set_word_t                          t3_base_word;
   entry_t                             t3_old_entry;
   age_e                               t3_age;
-  logic       [      DegreeWidth-1:0] t3_degree;
   entry_t                             t3_evaluated;
   line_mode_e                         monitor_mode;
   logic       [         WayWidth-1:0] t3_victim_way;
   logic       [         WayWidth-1:0] t3_way;
   entry_t                             t3_new_entry;
-  logic       [      DegreeWidth-1:0] t3_new_degree;
   set_word_t                          t3_new_word;
 
   logic       [  RegionAddrWidth-1:0] window_compared        [ForcedWindows];
@@ -228,7 +217,6 @@ module bxw_share
   logic       [         SetWidth-1:0] t4_set_q;
   logic       [         WayWidth-1:0] t4_way_q;
   entry_t                             t4_entry_q;
-  logic       [      DegreeWidth-1:0] t4_degree_q;
   set_word_t                          t4_word_q;
 
   logic                               written_valid_q;
@@ -337,13 +325,12 @@ module bxw_share
     end
   end
 
-  // T2 compare, age and degree of every way
+  // T2 compare and age of every way
   always_comb begin
     t2_hit_way = '0;
     for (int w = 0; w < Ways; w++) begin
       t2_match[w] = t2_word.ways[w].valid && t2_word.ways[w].tag == t2_tag;
-      t2_age[w] = age_of(t2_word.ways[w].epoch, epoch_q, epoch_one_before_q, epoch_two_before_q);
-      t2_degree[w] = degree_of(t2_word.ways[w].present);
+      t2_age[w]   = age_of(t2_word.ways[w].epoch, epoch_q, epoch_one_before_q, epoch_two_before_q);
       if (t2_match[w]) begin
         t2_hit_way |= WayWidth'(w);
       end
@@ -385,7 +372,6 @@ module bxw_share
       t3_hit_way_q <= t2_hit_way;
       t3_hit_entry_q <= t2_word.ways[t2_hit_way];
       t3_hit_age_q <= t2_age[t2_hit_way];
-      t3_hit_degree_q <= t2_degree[t2_hit_way];
       t3_same_set_ahead_q <= t2_same_set_ahead;
       t3_same_region_ahead_q <= t2_same_region_ahead;
       t3_ahead_age_q <= t2_ahead_age;
@@ -401,8 +387,7 @@ module bxw_share
   assign t3_base_word = ahead_written ? t4_word_q : t3_word_q;
   assign t3_old_entry = from_ahead ? t4_entry_q : t3_hit_entry_q;
   assign t3_age = from_ahead ? t3_ahead_age_q : t3_hit_age_q;
-  assign t3_degree = from_ahead ? t4_degree_q : t3_hit_degree_q;
-  assign t3_evaluated = evaluate(t3_old_entry, t3_age, t3_degree, threshold_i);
+  assign t3_evaluated = evaluate(t3_old_entry, t3_age, threshold_i);
   assign monitor_mode = t3_hit ? t3_evaluated.mode : ModeInclusive;
 
   // forced windows, lowest index first
@@ -439,21 +424,19 @@ module bxw_share
   assign update_bit = Cfg.NumSm'(1) << update_sm_i;
   assign t3_way = t3_hit ? (from_ahead ? t4_way_q : t3_hit_way_q) : t3_victim_way;
 
+  // the degree counts a presence bit in the cycle that sets it, so T2 never counts the bitmap
   always_comb begin
     if (t3_hit) begin
       t3_new_entry = t3_evaluated;
-      if (t3_age != AgeCurrent) begin
-        t3_new_degree = DegreeWidth'(1);
-      end else begin
-        t3_new_degree = t3_degree + DegreeWidth'(!(|(t3_old_entry.present & update_bit)));
-      end
     end else begin
       t3_new_entry = '0;
       t3_new_entry.mode = ModeInclusive;
-      t3_new_degree = DegreeWidth'(1);
     end
     t3_new_entry.valid = 1'b1;
-    t3_new_entry.tag = t3_region_q[RegionAddrWidth-1:SetWidth];
+    t3_new_entry.tag   = t3_region_q[RegionAddrWidth-1:SetWidth];
+    if (!(|(t3_new_entry.present & update_bit))) begin
+      t3_new_entry.degree = t3_new_entry.degree + 1'b1;
+    end
     t3_new_entry.present = t3_new_entry.present | update_bit;
     t3_new_entry.epoch = t3_epoch_q;
 
@@ -479,9 +462,8 @@ module bxw_share
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      t4_entry_q  <= t3_new_entry;
-      t4_degree_q <= t3_new_degree;
-      t4_word_q   <= t3_new_word;
+      t4_entry_q <= t3_new_entry;
+      t4_word_q  <= t3_new_word;
     end
   end
 
@@ -517,6 +499,15 @@ module bxw_share
   );
 
 `ifndef SYNTHESIS
+  function automatic logic [DegreeWidth-1:0] degree_of(logic [Cfg.NumSm-1:0] present);
+    logic [DegreeWidth-1:0] degree;
+    degree = '0;
+    for (int unsigned sm = 0; sm < Cfg.NumSm; sm++) begin
+      degree += DegreeWidth'(present[sm]);
+    end
+    return degree;
+  endfunction
+
   function automatic logic tags_unique(entry_t [Ways-1:0] ways);
     for (int first = 0; first < Ways; first++) begin
       for (int second = first + 1; second < Ways; second++) begin
@@ -588,10 +579,10 @@ module bxw_share
   else $error("bxw_share: count of two on an inclusive region");
 
   written_degree_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t4_we_q |-> t4_degree_q == degree_of(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t4_we_q |-> t4_entry_q.degree == degree_of(
       t4_entry_q.present
   ))
-  else $error("bxw_share: carried degree differs from the bitmap");
+  else $error("bxw_share: stored degree differs from the bitmap");
 
   written_entry_in_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -568,16 +568,18 @@ module bxw_tagpipe
   assign mshr_live = mshr_hit && status_i.valid && status_i.line == t3_op_q.line;
 
   // only a store job made in T4 needs a correction, because an eviction in T4 retagged its
-  // set and held every op of that set in T2
+  // set and held every op of that set in T2. The job table writes the line of that job one
+  // cycle late, and the line is known to match, so only its liveness is looked up.
   assign own_job_from_ahead = t4_store_job_q && t3_same_line_ahead_q;
   assign own_job_hit = t3_job_cam_hit_q || own_job_from_ahead;
   assign job_status_index_o = own_job_from_ahead ? t4_job_index_q : t3_job_cam_index_q;
-  assign own_job_live = own_job_hit && job_status_i.live && job_status_i.line == t3_op_q.line;
+  assign own_job_live = own_job_hit && job_status_i.live &&
+      (own_job_from_ahead || job_status_i.line == t3_op_q.line);
 
   assign victim_job_from_ahead = t4_store_job_q && t3_ahead_line_is_victim_q;
   assign victim_status_index_o = victim_job_from_ahead ? t4_job_index_q : t3_victim_cam_index_q;
   assign victim_job_live = (t3_victim_cam_hit_q || victim_job_from_ahead) &&
-      victim_status_i.live && victim_status_i.line == t3_victim_line_q;
+      victim_status_i.live && (victim_job_from_ahead || victim_status_i.line == t3_victim_line_q);
 
   // the op in T4 was written to the replay queue after the T2 compare
   assign older_replay = t3_replay_match_q || t3_older_behind_q ||

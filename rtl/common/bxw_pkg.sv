@@ -280,7 +280,6 @@ package bxw_pkg;
     logic                      error;
     logic [Sectors-1:0]        fill_sectors;
     logic [MaxSm-1:0]          read_sms;
-    logic [MaxPoolIdWidth-1:0] pool;
     replay_wait_e              replay_wait;
   } op_t;
 

@@ -133,6 +133,7 @@ module tb_binv;
   logic [MaxSetIdWidth-1:0] job_set           [ Jobs];
   logic [        NumSm-1:0] job_send          [ Jobs];
   logic [        NumSm-1:0] job_ack           [ Jobs];
+  logic [        NumSm-1:0] job_fresh         [ Jobs];
   int                       job_serial        [ Jobs];
   int                       job_dead_from     [ Jobs];
   int                       job_stuck         [ Jobs];
@@ -278,6 +279,9 @@ module tb_binv;
   int    cov_waiter_served;
   int    cov_victim_hit;
   int    cov_victim_near_miss;
+  int    cov_lookup_new_job;
+  int    cov_status_new_job;
+  int    new_job;
 
   function automatic void fail(string message);
     errors++;
@@ -333,7 +337,15 @@ module tb_binv;
     return count;
   endfunction
 
+  // the unit applies a command one cycle after it arrives, so the sms that it
+  // added cannot be sent in the cycle in which the model applies it
   function automatic bit sm_pending(int s);
+    for (int j = 0; j < Jobs; j++)
+    if (job_live_valid[j] && job_send[j][s] && !job_fresh[j][s]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit sm_owed(int s);
     for (int j = 0; j < Jobs; j++) if (job_live_valid[j] && job_send[j][s]) return 1'b1;
     return 1'b0;
   endfunction
@@ -440,6 +452,8 @@ module tb_binv;
         fail($sformatf("invalidation of job %0d to sm %0d, which it does not owe", j, s));
         continue;
       end
+      if (job_fresh[j][s])
+        fail($sformatf("invalidation of job %0d to sm %0d in the cycle of its command", j, s));
       if (inv[s].line != job_line[j])
         fail($sformatf("invalidation of job %0d carries the wrong line", j));
       if (credit[s] == 0) fail($sformatf("sm %0d sent without a credit", s));
@@ -492,8 +506,10 @@ module tb_binv;
       end
     end
     for (j = 0; j < Jobs; j++) if (ack_count[j] >= 4) cov_many_acks++;
+    for (j = 0; j < Jobs; j++) job_fresh[j] = '0;
 
     // command of the last cycle
+    new_job = -1;
     if (job_valid) begin
       int slot;
       j = int'(job_cmd.index);
@@ -513,8 +529,10 @@ module tb_binv;
         job_line[j]       = job_cmd.line;
         job_set[j]        = job_cmd.set;
         job_send[j]       = job_cmd.sms[NumSm-1:0];
+        job_fresh[j]      = job_cmd.sms[NumSm-1:0];
         job_ack[j]        = '0;
         job_serial[j]     = next_serial++;
+        new_job           = j;
         job_dead_from[j]  = -1;
         job_stuck[j]      = 0;
         for (int s = 0; s < NumSm; s++) send_wait[j][s] = 0;
@@ -523,6 +541,7 @@ module tb_binv;
         logic [NumSm-1:0] added;
         added = job_cmd.sms[NumSm-1:0] & ~earlier[j];
         job_send[j] |= added;
+        job_fresh[j] = added;
         if ((earlier[j] & ~acked[j]) == '0 && acked[j] != '0) begin
           if (added != '0) cov_merge_keeps_alive++;
           else if (job_cmd.hold) cov_merge_into_death++;
@@ -989,6 +1008,7 @@ module tb_binv;
     end
     if (job_cam_hit != expected_hit || (expected_hit && int'(job_cam_index) != expected_index))
       fail("job lookup result");
+    if (expected_hit && expected_index == new_job) cov_lookup_new_job++;
 
     expected_hit   = 1'b0;
     expected_index = 0;
@@ -1000,6 +1020,7 @@ module tb_binv;
     end
     if (victim_cam_hit != expected_hit || (expected_hit && int'(victim_cam_index) != expected_index))
       fail("victim lookup result");
+    if (expected_hit && expected_index == new_job) cov_lookup_new_job++;
     if (expected_hit) begin
       cov_victim_hit++;
     end else begin
@@ -1014,17 +1035,22 @@ module tb_binv;
       end
     end
 
+    // a job created by the command of the last cycle is live before its line is written
+    if (int'(job_status_index) == new_job || int'(victim_status_index) == new_job)
+      cov_status_new_job++;
     if (int'(job_status_index) < Jobs) begin
       if (job_status.live != job_is_live(
               int'(job_status_index)
-          ) || (job_status.live && job_status.line != job_line[int'(job_status_index)]))
+          ) || (job_status.live && int'(job_status_index) != new_job &&
+                job_status.line != job_line[int'(job_status_index)]))
         fail($sformatf("status of job %0d", job_status_index));
     end else if (job_status.live) begin
       fail($sformatf("job %0d beyond the table reported live", job_status_index));
     end
     if (victim_status.live != job_is_live(
             int'(victim_status_index)
-        ) || (victim_status.live && victim_status.line != job_line[int'(victim_status_index)]))
+        ) || (victim_status.live && int'(victim_status_index) != new_job &&
+              victim_status.line != job_line[int'(victim_status_index)]))
       fail($sformatf("status of victim job %0d", victim_status_index));
 
     done_seen = job_done_valid;
@@ -1061,6 +1087,7 @@ module tb_binv;
       job_live_valid[j]  = 1'b0;
       job_send[j]        = '0;
       job_ack[j]         = '0;
+      job_fresh[j]       = '0;
       job_dead_from[j]   = -1;
       job_stuck[j]       = 0;
       index_free_from[j] = 0;
@@ -1088,6 +1115,7 @@ module tb_binv;
     credit_due.delete();
     read_used = 0;
     store_outstanding = 0;
+    new_job = -1;
     window_start = cycle;
     window_length = int'(window);
     window_budget = int'(budget);
@@ -1505,15 +1533,16 @@ module tb_binv;
 
     for (int offset = SweepWindow - SweepCycles; offset < SweepWindow; offset++) begin
       // a window that has seen no invalidation yet, far enough ahead to plan for
-      while (start + window_index * SweepWindow <= cycle + 2 ||
+      while (start + window_index * SweepWindow <= cycle + 3 ||
              (watch_cycles.size() != 0 && start + window_index * SweepWindow <= watch_cycles[$])) begin
         window_index++;
       end
 
-      // a create in one cycle is chosen in the next and on the port one later
-      issue_at = start + window_index * SweepWindow + offset - 1;
+      // a create in one cycle is applied in the next, chosen in the one after
+      // and on the port one later
+      issue_at = start + window_index * SweepWindow + offset - 2;
       while (cycle < issue_at - 1) step();
-      if (!evict_job_ok || sm_pending(a))
+      if (!evict_job_ok || sm_owed(a))
         fail("window sweep found the eviction class full or sm busy");
       for (int pair = 0; pair < 2; pair++) begin
         int k;
@@ -1538,7 +1567,7 @@ module tb_binv;
       end
 
       waited = 0;
-      while (sm_pending(
+      while (sm_owed(
           a
       ) && waited < 3 * SweepWindow) begin
         step();
@@ -1554,9 +1583,9 @@ module tb_binv;
 
       // the first is on the port in the swept cycle, the second in the first
       // cycle of the window after it
-      if (first_port != issue_at + 2)
+      if (first_port != issue_at + 3)
         fail($sformatf(
-             "window sweep: first invalidation in cycle %0d, expected %0d", first_port, issue_at + 2
+             "window sweep: first invalidation in cycle %0d, expected %0d", first_port, issue_at + 3
              ));
       if (second_port != start + ((first_port - start) / SweepWindow + 1) * SweepWindow)
         fail($sformatf(
@@ -1705,7 +1734,8 @@ module tb_binv;
         cov_read_hold_refused == 0 || cov_evict_refused == 0 || cov_low_budget == 0 ||
         cov_low_evictions == 0 || cov_rsp_stall == 0 ||
         cov_window_one == 0 || cov_reset_busy == 0 || cov_create_first_cycle < 2 || cov_table_full == 0 ||
-        cov_waiter_served == 0 || cov_victim_hit == 0 || cov_victim_near_miss == 0)
+        cov_waiter_served == 0 || cov_victim_hit == 0 || cov_victim_near_miss == 0 ||
+        cov_lookup_new_job == 0 || cov_status_new_job == 0)
       fail("a corner case was not reached");
 
     $display(
@@ -1726,6 +1756,8 @@ module tb_binv;
     $display(
         "tb_binv: low budget %0d response stalls %0d window of one %0d reset busy %0d table full %0d",
         cov_low_budget, cov_rsp_stall, cov_window_one, cov_reset_busy, cov_table_full);
+    $display("tb_binv: lookups of a new job %0d status of a new job %0d", cov_lookup_new_job,
+             cov_status_new_job);
     $display("tb_binv: waiter served %0d low on evictions alone %0d", cov_waiter_served,
              cov_low_evictions);
     $display("tb_binv: victim lookup hits %0d near misses %0d errors %0d", cov_victim_hit,

@@ -682,7 +682,9 @@ model written in the bench.
        host's IEEE addition with every NaN made canonical
    * - ``unit_binv``
      - Jobs, merges, quarantine, held responses, credits and token windows
-       against a model, with the boundary races of the review
+       against a model, with the boundary races of the review and the
+       lookups and offers in the cycle after a command, before the table is
+       written
    * - ``unit_share``
      - Region modes epoch by epoch, forced windows, forwarding with holds
        and freezes, and the victim write filters

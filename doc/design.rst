@@ -191,6 +191,17 @@ replayed when the one in T0 is older. A request replayed for order alone
 waits for no resource, so the tag pipeline pulses ``unblock`` one cycle after
 a replayed request leaves T3 without being replayed again.
 
+The pipeline model shows two timings that these compares miss (Protocol
+models, Counterexamples, cases 5 and 6). In the model, a waiting entry can
+leave the queue for T0 on the edge after the unblock that frees it, or after
+it was written while the window was open, which the description above does
+not rule out. A younger request of its line that moves into T3 on that edge
+finds it neither in the queue nor, in its T2 compare, in T0. A younger
+request that moves from T0 to T1 on that edge then passes T2 and T3 one stage
+ahead of it, and the two are never compared. The model keeps the order by
+also replaying a request at T3 while an older request of its line is in T0,
+T1 or T2. The top-level tests of both cases pass on the RTL.
+
 MSHR life
 ---------
 

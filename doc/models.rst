@@ -167,30 +167,85 @@ Tag pipeline model
 ------------------
 
 ``model/pipeline.m`` steps the tag pipeline one clock edge at a time for one
-set of two ways, two lines, two SMs with two requests each (read or store),
-one MSHR with two targets and a replay queue of two entries. It contains:
+set. Two SMs send two requests each (read or store) to two lines, and the set
+has one frame, so every miss on the other line evicts. The model contains:
 
-* stages T1 to T4, with the tag RAM read in T1 and written from T4, and a
-  same-edge read that returns the old word;
+* the ingress output register T0, where a new request gets its sequence
+  number in issue order, and stages T1 to T4, with the tag RAM read in T1 and
+  written from T4, and a same-edge read that returns the old word;
 * the T2 compare on a word forwarded from the T4 register, then from the
-  register of the word written in the previous cycle, then from the RAM;
-* T3 taking the word from the T4 register whenever it holds one;
+  register of the word written in the previous cycle, then from the RAM, and
+  T3 taking the word from the T4 register whenever it holds one;
 * the one-cycle hold of T1 and T2 when T3 retags a way of their set;
 * the MSHR CAM compared in T2, corrected at T3 for the allocation now in T4
   and confirmed against the live entry;
 * MSHR allocation with the victim retagged and marked busy, targets appended
-  while the entry is open, the fill-done pass serving the read targets ahead
-  of the first store, the remaining targets injected one per cycle, and the
-  last one clearing busy and freeing the entry;
-* the replay queue with issue sequence numbers, the same-line check at T3,
-  the arbiter mask for SMs whose head request matches a queued line, the
-  issue limit that keeps free replay entries for every request in flight,
-  replay of a new request that needs an allocation while the queue is not
-  empty, and the unblock pulse with its four-cycle window.
+  while the entry is open, the memory read held until the live jobs of the
+  victim line and of the own line have been freed, the fill-done pass serving
+  the read targets ahead of the first store, and the remaining targets
+  injected one per cycle;
+* the job table of the back-invalidation unit: line, store or eviction job,
+  and the SMs still to be invalidated. Jobs are created and merged at T3 as
+  the microarchitecture lists, a merge adds only SMs that the job does not
+  hold, a dead job is freed on the next edge and broadcast on ``job_done``,
+  and a freed index stays out of use for four cycles;
+* the job lookup in T2, corrected at T3 for a store job created by the
+  operation in T4 and confirmed live, and the exact victim lookup at T3;
+* inv pending, set by a store job and cleared by the job-done pass when the
+  line has no live job;
+* held responses, with store slots covered by the issue credits, read slots
+  taken at T3, a read target behind a store target of its MSHR taking a slot
+  without a check, and the release of a slot after its job was freed;
+* the replay queue with the replay reasons, the registered ``replay_waiting``
+  and ``evict_waiting`` flags, the arbiter mask for SMs whose head request
+  matches a queued line, the issue limit that keeps free replay entries for
+  every request between T0 and T3, and the unblock pulse with its four-cycle
+  window. Unblock comes from the freed MSHR, a released read slot, a freed
+  eviction job, and one cycle after a replayed request leaves T3 without
+  being replayed again;
+* the order compares: at T3 against older entries of the replay queue, the
+  T2 compare against T0, and the compare added for cases 5 and 6 below.
 
-A reference copy of the set word is updated at T3 in pipeline order. The
-same-line check added for case 3 below has the constant
-``RULE_OLDER_IN_FLIGHT``. The checks are listed below.
+Each L1 is reduced to the tracked copy of each line, with its data version
+and the frame that delivered it. An invalidation drops the copy and is
+acknowledged in the same step, at any time after a job names the SM. Every
+store increments the version of its line and updates the copy of its writer.
+A response leaves the slice at T3, or when its held slot is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - ``pipeline``
+     - ``pipeline-targets``
+   * - SMs, lines, requests per SM
+     - 2, 2, 2
+     - 2, 2, 2
+   * - Frames of the set, MSHRs
+     - 1, 1
+     - 1, 1
+   * - Targets per MSHR
+     - 2
+     - 3
+   * - Issue credits, eviction jobs, jobs
+     - 1, 1, 2
+     - 2, 1, 3
+   * - Read slots, held responses
+     - 2, 3
+     - 2, 4
+   * - Replay queue entries
+     - 2
+     - 2
+
+The SMs are a scalarset, so the verifier keeps one state of each pair that
+differs only by swapping the two SMs. The read-slot offers are scaled down
+with the table. A request takes a read slot only while both are free (the
+design asks for eight of sixteen), and a read target leaves the MSHR only
+while one is free (four of sixteen).
+
+The model follows the microarchitecture as it now stands. Requests that wait
+for a job or a read slot share the replay queue with every other replay, with
+no limit per SM, and a miss chooses its victim on every pass through T2.
 
 .. list-table::
    :header-rows: 1
@@ -200,35 +255,70 @@ same-line check added for case 3 below has the constant
    * - The word used at T3 equals the reference word (no lost update), and
        the hit and way found in T2 equal a compare on the reference word
      - Assertions at T3
-   * - The corrected and confirmed CAM result equals the live MSHR table
-     - Assertion at T3
-   * - Each SM's requests to one line are performed in issue order, and no
-       request is performed twice
-     - Assertion at every perform
-   * - A store finds every SM added by an older read in the sharer vector
-     - Assertion at every store
-   * - A busy frame is never chosen as victim, no two ways hold one line,
-       and a busy frame is owned by the MSHR
+   * - The corrected and confirmed CAM result equals the live MSHR table, and
+       the corrected and confirmed job lookup equals the live job table
+     - Assertions at T3
+   * - Each SM's requests to one line are performed in acceptance order, no
+       request is performed twice, and every request is answered exactly once
+       after it was performed
+     - Assertions at every perform and answer
+   * - A tracked copy is in the sharer vector of the frame that delivered it
+       while that frame holds its line, or is waited for by a job of the line
+     - Invariant
+   * - A tracked copy is never older than a value that a read has returned
+       or that an acknowledged store has written
+     - Invariant
+   * - No SM is both a sharer of a line and waited for by a job of that line
+     - Invariant
+   * - A resident line that is not busy and has a live job has inv pending
+     - Invariant
+   * - No memory read is issued for a line with a live job, and no frame is
+       refilled while a copy that it delivered is still valid
+     - Assertions at the memory read
+   * - A fill-done pass meets no live job of its line, and a read target that
+       meets one finds a free read slot
+     - Assertions at T3
+   * - The job table, the held responses and the replay queue never overflow
+     - Assertions
+   * - A busy frame is never chosen as victim, no two ways hold one line, and
+       a busy frame is owned by the MSHR
      - Assertion and invariants
-   * - The replay queue never overflows
-     - Assertion
    * - From every state, a state is reachable in which every request has been
-       performed
+       answered, and one in which the MSHR, the job table and the held
+       responses are empty
      - Liveness
+
+Cover points make sure that the runs reach the job table: a read held or
+replayed for a read slot, store jobs created at a hit and by a target, stores
+and store targets merged into a live job, eviction jobs created and merged, a
+read target held, a store job created while a freed index waits out its four
+cycles, replays by the T2 compare, performed order replays, and a job-done
+pass that clears inv pending. A cover that is never hit fails the run, and
+the verifier then skips the liveness check, so a run with a rule switched off
+must drop the covers that the rule makes unreachable. The four covers that
+need a second issue credit or a third target are checked only in
+``pipeline-targets``.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The job table is not in this model. A store removes the other sharers at
-  once, so inv pending, the job CAM, merges and the reuse of a completed job
-  index are covered only by the message model and by simulation.
-* There is one set, so every operation meets the set of every other one.
-  The region monitor RAM and its bypass are not modelled.
-* The allocation check uses the live MSHR table, not the registered flags
-  that require two free entries.
-* An evicted line with sharers loses them at once. Write-back buffer, write
-  tracker, data banks, the pipeline freeze, victim fills, modes, sectors,
-  issue credits, fill errors and system scope are not modelled.
+* With one MSHR and one frame, the memory read of an MSHR waits for the job
+  of its victim, so at most one eviction job is live and the eviction class
+  never runs out. ``WaitEvictJob``, ``evict_waiting``, the renewed victim
+  choice after such a replay, and a miss that waits for a live job of its
+  own line are therefore not reached. They need two MSHRs.
+* The registered offers (``alloc_ok``, ``job_ok``, ``evict_job_ok``,
+  ``read_hold_ok``, ``target_hold_ok``) are replaced by the live counts with
+  the thresholds above. The issue limit counts the requests in T1 to T3 and
+  the one entering T0.
+* An unblock makes the waiting entries ready at the edge of the event that
+  causes it.
+* Sending and acknowledging an invalidation are one step, so credits,
+  tokens and the to-send and to-acknowledge sets are not told apart. Two
+  job-done passes of one line that wait for T1 together are one pass.
+* Write-back buffer, write tracker, data banks, the pipeline freeze, victim
+  fills, modes, epochs, sectors and masks, atomics, fill errors and system
+  scope are not modelled.
 
 Results
 -------
@@ -244,31 +334,41 @@ Results
    * - ``protocol-tracking``
      - 949,045
      - 5,943,838
-     - 57 s
+     - 82 s
      - No error
    * - ``protocol-victim``
      - 317,336
      - 2,140,799
-     - 12 s
+     - 26 s
      - No error
    * - ``protocol-frames``
      - 203,904
      - 1,140,278
-     - 10 s
+     - 16 s
      - No error
    * - ``protocol-frames-victim``
      - 1,254,758
      - 8,833,388
-     - 60 s
+     - 119 s
      - No error
    * - ``pipeline``
-     - 4,102,269
-     - 18,761,932
-     - 168 s
-     - No error
+     - 722,615
+     - 1,965,438
+     - 34 s
+     - No error, every cover hit
+   * - ``pipeline-targets``
+     - 1,265,909
+     - 3,409,576
+     - 69 s
+     - No error, every cover hit
 
-The times are those of one ``make model`` run on an 8-core machine, which took about seven minutes in all with compilation. Each review rule was also switched
-off in turn, in the configuration where it can be reached.
+The times are those of one ``make model`` run with three verifier threads
+(``--threads 3`` added to ``MODEL_RUMUR_FLAGS``) on an 8-core machine that
+other jobs shared, which took about seven and a half minutes in all with
+compilation. Without the scalarset, ``pipeline-targets`` has 2,531,135
+states, and it once failed to finish within five minutes while the machine
+was busy. Each rule was also switched off in turn, in the configuration where
+it can be reached.
 
 .. list-table::
    :header-rows: 1
@@ -291,6 +391,22 @@ off in turn, in the configuration where it can be reached.
    * - Writer stays a sharer only if it already was one
      - ``protocol-tracking``
      - No error, with 2.6 times the states
+   * - T3 compare with older requests in T0 to T2
+       (``RULE_OLDER_IN_FLIGHT``)
+     - ``pipeline``
+     - Fails within a second: a read overtakes its SM's older store (case 5
+       below)
+   * - T2 compare with T0 (``RULE_T2_ORDER``), with the T3 compare kept
+     - ``pipeline``
+     - No error, with the same state count. The T3 compare catches every
+       case that the T2 compare catches
+   * - Unblock after a replayed request leaves T3 (``RULE_ORDER_UNBLOCK``)
+     - ``pipeline``
+     - No error at this size, with 554,107 states
+
+The liveness checks were also shown to fail. With the unblock of a freed MSHR
+removed, ``pipeline`` reports a state from which not every request can be
+answered.
 
 Counterexamples
 ---------------
@@ -328,7 +444,7 @@ Counterexamples
      - The read finds no older entry for A in the replay queue, allocates
        the MSHR and is performed before the store.
      - At T3 a request is also replayed when an older request (by sequence
-       number) of the same SM to the same line is in T1 or T2.
+       number) of the same line is in T0, T1 or T2 (see cases 5 and 6).
    * - 4. Pipeline, first form of the fix for case 3, comparing the requests
        in T1 and T2 of any SM. No MSHR is busy. SM 1's read of absent line A
        reaches T3 while SM 0's store to A, which entered its SM queue first
@@ -338,8 +454,33 @@ Counterexamples
        has closed.
      - No MSHR is busy, so no unblock pulse ever comes and both requests
        wait forever (liveness failure).
-     - The comparison with T1 and T2 is limited to the same SM. A request
-       is never replayed for a reason that no unblock event clears.
+     - Sequence numbers are given in issue order at T0, so an older request
+       is behind a younger one only after a replay, and the compare covers
+       every SM. An unblock pulse follows one cycle after a replayed request
+       leaves T3 without being replayed again.
+   * - 5. Pipeline, with only the order compares that the microarchitecture
+       states. SM 0 stores to line A and then reads it. The store reaches T3
+       while the MSHR of A is closed, with the fill-done pass of A in T1, and
+       is replayed. The read enters T0 on that edge and follows the
+       fill-done pass, which frees the MSHR on the edge on which the read
+       enters T2. The store is ready from that edge, and it leaves the queue
+       for T0 on the next one, on which the read moves to T3.
+     - The read finds no older entry in the queue, and its T2 compare was
+       made while T0 was empty. It is performed before the store and does
+       not return the stored value.
+     - The model replays a request at T3 while an older request of its line
+       is in T0, T1 or T2. The microarchitecture (Replay queue) records the
+       gap.
+   * - 6. Pipeline, first form of the fix for case 5, comparing T3 with T0
+       only. SM 0 reads line A twice. The first read is replayed at a closed
+       MSHR on the edge on which the second enters T0, and it is ready at
+       once because an unblock came within the last four cycles. On the next
+       edge the first read leaves the queue for T0 while the second moves to
+       T1.
+     - The two reads then travel one stage apart, and neither the T2 compare
+       with T0 nor the T3 compare with T0 sees them. The second read is
+       performed first.
+     - The T3 compare covers T1 and T2 as well.
 
 Decisions made in the models
 ----------------------------
@@ -360,8 +501,12 @@ stated in the interface specification or the microarchitecture document.
 * A store or atomic target that needs a new job waits until a job entry is
   free. The design reserves that entry with the issue credit, so it never
   waits there.
-* A request's sequence number is given when it enters its SM queue, so an
-  older number can reach the pipeline after a younger one of another SM.
+* A replay queue entry written while the unblock window is open may leave
+  the queue on the next edge.
+* ``replay_waiting`` and ``evict_waiting`` show the queue as it was in the
+  previous cycle.
+* A store takes its issue credit when it enters T0 and returns it at T3 when
+  it is performed without a hold, or when its held slot is released.
 * The L1 compares a hinted response's epoch with the current one when the
   response arrives, and installs it untracked when it is two or more
   advances old.
@@ -401,25 +546,33 @@ Each case above becomes a top-level test.
      - Case 4: SM 0 and then SM 1 queue a store and a read of one absent
        line, SM 1 is arbitrated first, and no MSHR is busy
      - Both requests complete
+   * - Replay that leaves the queue as a younger request of its SM reaches
+       T3 (``model_ce5_younger_at_t3``), or enters T1
+       (``model_ce6_younger_at_t1``)
+     - Cases 5 and 6 at the top level. SM 0 misses on line A and its last
+       beat is held, as are the last beats of six other lines missed by
+       other SMs. The other fills end two cycles apart around the end of
+       A's, so that unblocks come often. SM 1 sends a full store and then a
+       read of A one to three cycles later (case 5), or a read and then a
+       full store zero to three cycles later (case 6). The first request is
+       placed from 8 cycles before to 8 cycles after the release of A's last
+       beat, three times over, and further passes are aimed at the offsets
+       not yet reached. In case 6 a
+       store takes the place of the model's second read, because the order
+       of two reads cannot be seen at the ports
+     - The read returns the store in case 5 and A as filled in case 6, and a
+       load after an acquire returns the store. The first request must have
+       been accepted at every offset from 4 cycles before to 3 cycles after
+       the last beat. Whether it was replayed cannot be seen at the ports
 
 Relation to the RTL
 -------------------
 
-The pipeline model gives sequence numbers when a request enters its SM queue,
-so it needed the same-SM limit of case 4. The RTL gives them in issue order at
-the ingress output register, so only a replayed request can be older than a
-request ahead of it. The RTL compares the request in T2 with the one in the
-ingress output register for every SM, and pulses an unblock one cycle after a
-replayed request leaves T3 without being replayed again, so a request replayed
-for order alone cannot wait for ever. That variant has not been run in the
-model. Both tests of cases 3 and 4 pass on the RTL.
-
-The RTL departs from the models in two further points, neither of which has
-been run in a model. A read is delivered untracked while its line has a live
-job, found by the job lookup at T3, rather than while inv pending is set,
-because a dead job's job-done pass can come several cycles after its last
-acknowledge. Inv pending only steers victim choice. And a replayed request
-carries the reason it waits, so that entries waiting for a read-hold slot, an
-eviction job or an older request of their line do not make new requests that
-need an MSHR replay as well. The top-level tests of every counterexample pass
-on the RTL with both changes.
+The pipeline model follows the RTL as the microarchitecture describes it.
+Sequence numbers are given in issue order at T0 and compared across SMs, a
+read is delivered untracked while the job lookup finds a live job of its
+line, and every replay carries its reason. The model needs one compare that
+the microarchitecture does not state, the T3 compare of cases 5 and 6. The
+top-level tests of both cases pass on the RTL in both builds. Either the RTL
+keeps this order by a means that the microarchitecture does not describe, or
+the tests do not reach the timing, which the ports do not show.

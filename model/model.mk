@@ -7,7 +7,8 @@ MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_RUMUR_FLAGS ?= --deadlock-detection off --set-capacity 1000000000
 
 # run name, source, edits to the source's constants
-MODEL_RUNS := protocol-tracking protocol-victim protocol-frames protocol-frames-victim pipeline
+MODEL_RUNS := protocol-tracking protocol-victim protocol-frames protocol-frames-victim pipeline \
+              pipeline-targets
 
 protocol-tracking_SOURCE := protocol.m
 protocol-tracking_EDIT := -e ''
@@ -23,8 +24,16 @@ protocol-frames-victim_EDIT := -e 's/^  FRAMES : 1;/  FRAMES : 2;/' \
                                -e 's/^  VICTIM_FILLS : false;/  VICTIM_FILLS : true;/' \
                                -e 's/^  ATOMICS : true;/  ATOMICS : false;/' \
                                -e 's/^  REQUESTS : 4;/  REQUESTS : 3;/'
+
+# these covers need a second issue credit or a third target
 pipeline_SOURCE := pipeline.m
-pipeline_EDIT := -e ''
+pipeline_EDIT := -e '/cover .*"store merged into a live job"/d' \
+                 -e '/cover .*"store job created beside a quarantined index"/d' \
+                 -e '/cover .*"read target held"/d' \
+                 -e '/cover .*"store target merged into a live job"/d'
+pipeline-targets_SOURCE := pipeline.m
+pipeline-targets_EDIT := -e 's/^  ISSUE_CREDITS : 1;/  ISSUE_CREDITS : 2;/' \
+                         -e 's/^  TARGETS : 2;/  TARGETS : 3;/'
 
 define model_rules
 $(MODEL_BUILD)/$(1).m: $(MODEL_DIR)/$($(1)_SOURCE) $(MODEL_DIR)/model.mk

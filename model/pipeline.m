@@ -1,36 +1,60 @@
 const
   SMS : 2;
   LINES : 2;
-  WAYS : 2;
-  RULE_OLDER_IN_FLIGHT : true;
+  WAYS : 1;
   REQUESTS : 2;
   REPLAYS : 2;
   TARGETS : 2;
   UNBLOCK_WINDOW : 4;
+  ISSUE_CREDITS : 1;
+  EVICT_JOBS : 1;
+  READ_HOLDS : 2;
+  JOBS : ISSUE_CREDITS + EVICT_JOBS;
+  HELD : ISSUE_CREDITS + READ_HOLDS;
+  JOB_QUARANTINE : 4;
+
+  -- free read slots a request needs, and a read target at injection
+  REQUEST_HOLD_FREE : 2;
+  TARGET_HOLD_FREE : 1;
+
+  -- design rules, switched off only to show what each one prevents
+  RULE_T2_ORDER : true;
+  RULE_ORDER_UNBLOCK : true;
+
+  -- T3 compare with older requests in T0 to T2, not stated by the design
+  RULE_OLDER_IN_FLIGHT : true;
 
 type
-  sm_t : 0..SMS-1;
+  sm_t : scalarset(SMS);
   line_t : 0..LINES-1;
   way_t : 0..WAYS-1;
   index_t : 0..REQUESTS-1;
   issued_t : 0..REQUESTS;
   seq_t : 0..SMS*REQUESTS-1;
   seq_count_t : 0..SMS*REQUESTS;
+  version_t : 0..SMS*REQUESTS;
   replay_t : 0..REPLAYS-1;
   replay_count_t : 0..REPLAYS;
   target_t : 0..TARGETS-1;
   target_count_t : 0..TARGETS;
   window_t : 0..UNBLOCK_WINDOW;
+  job_t : 0..JOBS-1;
+  quarantine_t : 0..JOB_QUARANTINE;
+  held_t : 0..HELD-1;
+  held_count_t : 0..HELD;
+  credit_t : 0..ISSUE_CREDITS;
 
   kind_e : enum { KindRead, KindStore };
-  op_e : enum { OpNone, OpRequest, OpFillDone, OpTarget };
+  op_e : enum { OpNone, OpRequest, OpFillDone, OpTarget, OpJobDone };
   mshr_e : enum { MshrFree, MshrOpen, MshrFilled, MshrClosed, MshrServe };
+  wait_e : enum { WaitMshr, WaitReadHold, WaitEvictJob, WaitOrder };
 
   way_state_t : record
     valid : boolean;
     line : line_t;
     busy : boolean;
     sector_valid : boolean;
+    inv_pending : boolean;
     sharers : array [sm_t] of boolean;
   end;
 
@@ -44,6 +68,7 @@ type
     kind : kind_e;
     seq : seq_t;
     from_replay : boolean;
+    wait : wait_e;
   end;
 
   target_rec_t : record
@@ -51,11 +76,37 @@ type
     index : index_t;
   end;
 
+  job_rec_t : record
+    valid : boolean;
+    line : line_t;
+    store : boolean;
+    pending : array [sm_t] of boolean;
+    quarantine : quarantine_t;
+  end;
+
+  held_rec_t : record
+    valid : boolean;
+    read : boolean;
+    sm : sm_t;
+    index : index_t;
+    line : line_t;
+    version : version_t;
+    job : job_t;
+    done : boolean;
+  end;
+
+  copy_t : record
+    valid : boolean;
+    version : version_t;
+    frame : way_t;
+  end;
+
 var
   ram : word_t;
   last_valid : boolean;
   last_word : word_t;
 
+  t0 : op_t;
   t1 : op_t;
   t2 : op_t;
   t2_data : word_t;
@@ -64,10 +115,16 @@ var
   t3_hit : boolean;
   t3_way : way_t;
   t3_cam : boolean;
+  t3_job_hit : boolean;
+  t3_job : job_t;
+  t3_order : boolean;
   t4_valid : boolean;
   t4_word : word_t;
   t4_alloc : boolean;
   t4_alloc_line : line_t;
+  t4_store_job : boolean;
+  t4_store_job_line : line_t;
+  t4_store_job_index : job_t;
 
   mshr_state : mshr_e;
   mshr_line : line_t;
@@ -75,22 +132,38 @@ var
   mshr_targets : array [target_t] of target_rec_t;
   mshr_count : target_count_t;
   mshr_injected : target_count_t;
+  mshr_wait_victim : boolean;
+  mshr_victim_job : job_t;
+  mshr_wait_own : boolean;
+  mshr_own_job : job_t;
+
+  jobs : array [job_t] of job_rec_t;
+  jobdone_wait : array [line_t] of boolean;
+  held : array [held_t] of held_rec_t;
+  release_unblock : boolean;
+  order_unblock : boolean;
 
   replay : array [replay_t] of op_t;
   replay_ready : array [replay_t] of boolean;
   replay_count : replay_count_t;
+  replay_waiting : boolean;
+  evict_waiting : boolean;
   window : window_t;
 
   heads : array [sm_t] of op_t;
   issued : array [sm_t] of issued_t;
   next_seq : seq_count_t;
+  credits : credit_t;
 
   -- reference state
   arch : word_t;
   request_line : array [sm_t] of array [index_t] of line_t;
   request_kind : array [sm_t] of array [index_t] of kind_e;
   performed : array [sm_t] of array [index_t] of boolean;
-  added : array [line_t] of array [sm_t] of boolean;
+  answered : array [sm_t] of array [index_t] of boolean;
+  version : array [line_t] of version_t;
+  observed : array [line_t] of version_t;
+  copies : array [sm_t] of array [line_t] of copy_t;
 
 procedure clear_op(var o : op_t);
 begin
@@ -101,6 +174,7 @@ begin
   undefine o.kind;
   undefine o.seq;
   undefine o.from_replay;
+  undefine o.wait;
 end;
 
 procedure clear_way(var w : way_state_t);
@@ -109,9 +183,22 @@ begin
   undefine w.line;
   w.busy := false;
   w.sector_valid := false;
+  w.inv_pending := false;
   for s : sm_t do
     w.sharers[s] := false;
   end;
+end;
+
+procedure clear_held(var h : held_rec_t);
+begin
+  h.valid := false;
+  undefine h.read;
+  undefine h.sm;
+  undefine h.index;
+  undefine h.line;
+  undefine h.version;
+  undefine h.job;
+  undefine h.done;
 end;
 
 function words_equal(a : word_t; b : word_t) : boolean;
@@ -122,7 +209,8 @@ begin
     end;
     if a[w].valid then
       if a[w].line != b[w].line | a[w].busy != b[w].busy |
-         a[w].sector_valid != b[w].sector_valid then
+         a[w].sector_valid != b[w].sector_valid |
+         a[w].inv_pending != b[w].inv_pending then
         return false;
       end;
       for s : sm_t do
@@ -155,6 +243,67 @@ begin
   return o.op = OpRequest;
 end;
 
+function job_live(j : job_t) : boolean;
+begin
+  return jobs[j].valid & exists s : sm_t do jobs[j].pending[s] end;
+end;
+
+function line_has_job(l : line_t) : boolean;
+begin
+  return exists j : job_t do job_live(j) & jobs[j].line = l end;
+end;
+
+function line_job(l : line_t) : job_t;
+begin
+  for j : job_t do
+    if job_live(j) & jobs[j].line = l then
+      return j;
+    end;
+  end;
+  return 0;
+end;
+
+function free_job_exists() : boolean;
+begin
+  return exists j : job_t do !jobs[j].valid & jobs[j].quarantine = 0 end;
+end;
+
+function free_job() : job_t;
+begin
+  for j : job_t do
+    if !jobs[j].valid & jobs[j].quarantine = 0 then
+      return j;
+    end;
+  end;
+  return 0;
+end;
+
+function evict_job_ok() : boolean;
+var
+  count : 0..JOBS;
+begin
+  count := 0;
+  for j : job_t do
+    if jobs[j].valid & !jobs[j].store then
+      count := count + 1;
+    end;
+  end;
+  return count < EVICT_JOBS;
+end;
+
+function read_holds_free() : 0..READ_HOLDS;
+var
+  count : 0..READ_HOLDS;
+begin
+  count := READ_HOLDS;
+  for h : held_t do
+    if held[h].valid & held[h].read then
+      count := count - 1;
+    end;
+  end;
+  return count;
+end;
+
 function masked(s : sm_t) : boolean;
 begin
   return exists r : replay_t do
@@ -164,38 +313,75 @@ end;
 
 function eligible(s : sm_t) : boolean;
 begin
-  return heads[s].op = OpRequest & !masked(s);
+  return heads[s].op = OpRequest & !masked(s) &
+         (heads[s].kind = KindRead | credits > 0);
 end;
 
--- every SM's requests to one line are performed in issue order, once
-procedure perform(var w : word_t; v : way_t; s : sm_t; i : index_t);
-var
-  l : line_t;
+procedure observe(l : line_t; v : version_t);
 begin
-  l := request_line[s][i];
+  if v > observed[l] then
+    observed[l] := v;
+  end;
+end;
+
+-- same-line requests of one SM are performed in acceptance order, once
+procedure perform(s : sm_t; i : index_t; l : line_t);
+begin
   assert !performed[s][i] "request performed twice";
   for j : index_t do
     if j < i & request_line[s][j] = l then
       assert performed[s][j] "same-line requests of one SM performed out of order";
     end;
   end;
+  assert request_line[s][i] = l "request performed on another line";
   performed[s][i] := true;
-  assert w[v].valid & w[v].line = l & w[v].sector_valid "request performed on a frame without its line";
+end;
 
-  if request_kind[s][i] = KindRead then
-    w[v].sharers[s] := true;
-    added[l][s] := true;
-  else
-    for t : sm_t do
-      if added[l][t] then
-        assert w[v].sharers[t] "store misses a sharer added by an older read";
-      end;
-      if t != s then
-        w[v].sharers[t] := false;
-        added[l][t] := false;
-      end;
+procedure answer(s : sm_t; i : index_t);
+begin
+  assert performed[s][i] "answer before perform";
+  assert !answered[s][i] "request answered twice";
+  answered[s][i] := true;
+end;
+
+procedure hold_response(read : boolean; s : sm_t; i : index_t; l : line_t; v : version_t; j : job_t);
+var
+  found : boolean;
+begin
+  found := false;
+  for h : held_t do
+    if !found & !held[h].valid then
+      found := true;
+      held[h].valid := true;
+      held[h].read := read;
+      held[h].sm := s;
+      held[h].index := i;
+      held[h].line := l;
+      held[h].version := v;
+      held[h].job := j;
+      held[h].done := false;
     end;
   end;
+  assert found "held response table overflow";
+end;
+
+-- a read delivered tracked installs a copy at the L1
+procedure deliver_tracked(var w : word_t; v : way_t; s : sm_t; i : index_t; l : line_t);
+begin
+  w[v].sharers[s] := true;
+  copies[s][l].valid := true;
+  copies[s][l].version := version[l];
+  copies[s][l].frame := v;
+  observe(l, version[l]);
+  answer(s, i);
+end;
+
+procedure deliver_untracked(s : sm_t; l : line_t; v : version_t);
+begin
+  copies[s][l].valid := false;
+  undefine copies[s][l].version;
+  undefine copies[s][l].frame;
+  observe(l, v);
 end;
 
 startstate
@@ -206,6 +392,7 @@ begin
   end;
   last_valid := false;
   undefine last_word;
+  clear_op(t0);
   clear_op(t1);
   clear_op(t2);
   undefine t2_data;
@@ -214,21 +401,52 @@ begin
   undefine t3_hit;
   undefine t3_way;
   undefine t3_cam;
+  undefine t3_job_hit;
+  undefine t3_job;
+  undefine t3_order;
   t4_valid := false;
   undefine t4_word;
   t4_alloc := false;
   undefine t4_alloc_line;
+  t4_store_job := false;
+  undefine t4_store_job_line;
+  undefine t4_store_job_index;
   mshr_state := MshrFree;
   undefine mshr_line;
   undefine mshr_way;
   undefine mshr_targets;
   mshr_count := 0;
   mshr_injected := 0;
+  mshr_wait_victim := false;
+  undefine mshr_victim_job;
+  mshr_wait_own := false;
+  undefine mshr_own_job;
+  for j : job_t do
+    jobs[j].valid := false;
+    undefine jobs[j].line;
+    undefine jobs[j].store;
+    for s : sm_t do
+      jobs[j].pending[s] := false;
+    end;
+    jobs[j].quarantine := 0;
+  end;
+  for l : line_t do
+    jobdone_wait[l] := false;
+    version[l] := 0;
+    observed[l] := 0;
+  end;
+  for h : held_t do
+    clear_held(held[h]);
+  end;
+  release_unblock := false;
+  order_unblock := false;
   for r : replay_t do
     clear_op(replay[r]);
     replay_ready[r] := false;
   end;
   replay_count := 0;
+  replay_waiting := false;
+  evict_waiting := false;
   window := 0;
   for s : sm_t do
     clear_op(heads[s]);
@@ -237,14 +455,16 @@ begin
       undefine request_line[s][i];
       undefine request_kind[s][i];
       performed[s][i] := false;
+      answered[s][i] := false;
+    end;
+    for l : line_t do
+      copies[s][l].valid := false;
+      undefine copies[s][l].version;
+      undefine copies[s][l].frame;
     end;
   end;
   next_seq := 0;
-  for l : line_t do
-    for s : sm_t do
-      added[l][s] := false;
-    end;
-  end;
+  credits := ISSUE_CREDITS;
 end;
 
 -- SM queues
@@ -259,21 +479,59 @@ ruleset s : sm_t; k : kind_e; l : line_t do
     heads[s].index := issued[s];
     heads[s].line := l;
     heads[s].kind := k;
-    heads[s].seq := next_seq;
     heads[s].from_replay := false;
     request_line[s][issued[s]] := l;
     request_kind[s][issued[s]] := k;
     issued[s] := issued[s] + 1;
-    next_seq := next_seq + 1;
   end;
 end;
 
--- memory
+-- an L1 takes an invalidation, drops its copy and acknowledges
+
+ruleset j : job_t; s : sm_t do
+  rule "invalidate and acknowledge"
+    jobs[j].valid & jobs[j].pending[s]
+  ==>
+  begin
+    copies[s][jobs[j].line].valid := false;
+    undefine copies[s][jobs[j].line].version;
+    undefine copies[s][jobs[j].line].frame;
+    jobs[j].pending[s] := false;
+  end;
+end;
+
+-- held response released after its job died
+
+ruleset h : held_t do
+  rule "release held response"
+    held[h].valid & held[h].done
+  ==>
+  begin
+    if held[h].read then
+      deliver_untracked(held[h].sm, held[h].line, held[h].version);
+      release_unblock := true;
+    else
+      observe(held[h].line, held[h].version);
+      credits := credits + 1;
+    end;
+    answer(held[h].sm, held[h].index);
+    clear_held(held[h]);
+  end;
+end;
+
+-- memory read, issued only when no job of the victim line or own line is live
 
 rule "fill data"
-  mshr_state = MshrOpen
+  mshr_state = MshrOpen & !mshr_wait_victim & !mshr_wait_own
 ==>
 begin
+  assert !line_has_job(mshr_line) "miss sent to memory while its line has a live job";
+  for s : sm_t do
+    for l : line_t do
+      assert !(copies[s][l].valid & copies[s][l].frame = mshr_way)
+        "frame refilled while a copy of its previous line is not invalidated";
+    end;
+  end;
   mshr_state := MshrFilled;
 end;
 
@@ -288,29 +546,56 @@ ruleset pick : sm_t; victim : way_t do
     next_word : word_t;
     forwarded : word_t;
     cam_t2 : boolean;
+    job_hit_t2 : boolean;
+    job_t2 : job_t;
+    order_t2 : boolean;
     retag : boolean;
     to_replay : boolean;
+    wait : wait_e;
     alloc : boolean;
+    mshr_unblock : boolean;
     unblock : boolean;
     hold : boolean;
     cam : boolean;
+    job_hit : boolean;
+    job_index : job_t;
     older : boolean;
     chosen : way_t;
     found : boolean;
     kept : target_count_t;
     stop : boolean;
-    inflight : 0..3;
+    others : boolean;
+    inflight : 0..5;
+    old_t0 : op_t;
     old_t1 : op_t;
     old_t2 : op_t;
     old_t3 : op_t;
     old_ram : word_t;
+    old_replay : array [replay_t] of op_t;
+    old_replay_count : replay_count_t;
     s : sm_t;
+    l : line_t;
+    vl : line_t;
+    nv : version_t;
     picked : boolean;
+    store_job : boolean;
+    store_job_index : job_t;
+    freed_evict : boolean;
+    t1_taken : boolean;
+    t0_moves : boolean;
+    needs_evict : boolean;
+    victim_live : boolean;
+    victim_job : job_t;
+    j : job_t;
+    replayed_left : boolean;
   begin
+    old_t0 := t0;
     old_t1 := t1;
     old_t2 := t2;
     old_t3 := t3;
     old_ram := ram;
+    old_replay := replay;
+    old_replay_count := replay_count;
 
     -- T2 compare on a word forwarded from registered sources only
     if t2.op != OpNone then
@@ -321,13 +606,22 @@ ruleset pick : sm_t; victim : way_t do
       else
         forwarded := t2_data;
       end;
-      cam_t2 := t2.op = OpRequest & mshr_state != MshrFree & mshr_line = t2.line;
+      if t2.op = OpRequest then
+        cam_t2 := mshr_state != MshrFree & mshr_line = t2.line;
+        job_hit_t2 := line_has_job(t2.line);
+        if job_hit_t2 then
+          job_t2 := line_job(t2.line);
+        end;
+        order_t2 := RULE_T2_ORDER & is_request(t0) & t0.line = t2.line & t0.seq < t2.seq;
+      end;
     end;
 
     retag := false;
     to_replay := false;
     alloc := false;
-    unblock := false;
+    mshr_unblock := false;
+    store_job := false;
+    replayed_left := false;
 
     -- T3 takes the word from the T4 register when it holds one
     if t3.op != OpNone then
@@ -338,42 +632,128 @@ ruleset pick : sm_t; victim : way_t do
       end;
       assert words_equal(word, arch) "T3 works on a stale set word";
       next_word := word;
+      l := t3.line;
+
+      -- job lookup corrected for a store job created by the operation in T4 and confirmed live
+      if t3.op = OpRequest then
+        if t4_store_job & t4_store_job_line = l then
+          job_hit := true;
+          job_index := t4_store_job_index;
+        else
+          job_hit := t3_job_hit;
+          if job_hit then
+            job_index := t3_job;
+          end;
+        end;
+        if job_hit then
+          job_hit := job_live(job_index) & jobs[job_index].line = l;
+        end;
+        assert job_hit = line_has_job(l) "job lookup result is stale";
+      else
+        job_hit := line_has_job(l);
+        if job_hit then
+          job_index := line_job(l);
+        end;
+      end;
 
       switch t3.op
         case OpRequest:
-          assert t3_hit = word_hit(arch, t3.line) "T2 tag compare is stale";
+          s := t3.sm;
+          assert t3_hit = word_hit(arch, l) "T2 tag compare is stale";
           if t3_hit then
-            assert t3_way = word_way(arch, t3.line) "T2 way is stale";
+            assert t3_way = word_way(arch, l) "T2 way is stale";
           end;
 
           -- CAM result corrected for the allocation in T4 and confirmed live
-          cam := (t3_cam | (t4_alloc & t4_alloc_line = t3.line)) &
-                 mshr_state != MshrFree & mshr_line = t3.line;
-          assert cam = (mshr_state != MshrFree & mshr_line = t3.line) "MSHR CAM result is stale";
+          cam := (t3_cam | (t4_alloc & t4_alloc_line = l)) &
+                 mshr_state != MshrFree & mshr_line = l;
+          assert cam = (mshr_state != MshrFree & mshr_line = l) "MSHR CAM result is stale";
 
-          -- an older request of the SM may have left the queue and be behind in T1 or T2
-          older := (exists r : replay_t do
-                      r < replay_count & replay[r].line = t3.line & replay[r].seq < t3.seq
-                    end) |
+          older := t3_order |
                    (RULE_OLDER_IN_FLIGHT &
-                    ((is_request(t2) & t2.sm = t3.sm & t2.line = t3.line & t2.seq < t3.seq) |
-                     (is_request(t1) & t1.sm = t3.sm & t1.line = t3.line & t1.seq < t3.seq)));
+                    ((is_request(t0) & t0.line = l & t0.seq < t3.seq) |
+                     (is_request(t1) & t1.line = l & t1.seq < t3.seq) |
+                     (is_request(t2) & t2.line = l & t2.seq < t3.seq))) |
+                   exists r : replay_t do
+                     r < replay_count & replay[r].line = l & replay[r].seq < t3.seq
+                   end;
 
           if older then
             to_replay := true;
+            wait := WaitOrder;
+            cover t3_order "younger request replayed by the T2 compare";
           elsif cam then
             if (mshr_state = MshrOpen | mshr_state = MshrFilled) & mshr_count < TARGETS then
-              mshr_targets[mshr_count].sm := t3.sm;
+              mshr_targets[mshr_count].sm := s;
               mshr_targets[mshr_count].index := t3.index;
               mshr_count := mshr_count + 1;
             else
               to_replay := true;
+              wait := WaitMshr;
             end;
           elsif t3_hit then
             assert !next_word[t3_way].busy "busy frame without a live MSHR";
-            perform(next_word, t3_way, t3.sm, t3.index);
-          elsif mshr_state != MshrFree | (!t3.from_replay & replay_count > 0) then
+            assert next_word[t3_way].sector_valid "hit on a frame without data";
+            if t3.kind = KindRead then
+              if job_hit then
+                if read_holds_free() >= REQUEST_HOLD_FREE then
+                  perform(s, t3.index, l);
+                  hold_response(true, s, t3.index, l, version[l], job_index);
+                  cover true "read held at a hit";
+                else
+                  to_replay := true;
+                  wait := WaitReadHold;
+                  cover true "read replayed for a read slot";
+                end;
+              else
+                perform(s, t3.index, l);
+                deliver_tracked(next_word, t3_way, s, t3.index, l);
+              end;
+            else
+              perform(s, t3.index, l);
+              version[l] := version[l] + 1;
+              if copies[s][l].valid then
+                copies[s][l].version := version[l];
+              end;
+              others := exists u : sm_t do u != s & next_word[t3_way].sharers[u] end;
+              if job_hit then
+                for u : sm_t do
+                  if u != s & next_word[t3_way].sharers[u] & !jobs[job_index].pending[u] then
+                    jobs[job_index].pending[u] := true;
+                  end;
+                end;
+                hold_response(false, s, t3.index, l, version[l], job_index);
+                cover true "store merged into a live job";
+                next_word[t3_way].inv_pending := true;
+              elsif others then
+                assert free_job_exists() "job table overflow at a store job";
+                j := free_job();
+                jobs[j].valid := true;
+                jobs[j].line := l;
+                jobs[j].store := true;
+                for u : sm_t do
+                  jobs[j].pending[u] := u != s & next_word[t3_way].sharers[u];
+                end;
+                store_job := true;
+                store_job_index := j;
+                hold_response(false, s, t3.index, l, version[l], j);
+                cover true "store job created at a hit";
+                cover exists k : job_t do jobs[k].quarantine > 0 end "store job created beside a quarantined index";
+                next_word[t3_way].inv_pending := true;
+              else
+                observe(l, version[l]);
+                answer(s, t3.index);
+                credits := credits + 1;
+              end;
+              for u : sm_t do
+                if u != s then
+                  next_word[t3_way].sharers[u] := false;
+                end;
+              end;
+            end;
+          elsif mshr_state != MshrFree | (!t3.from_replay & replay_waiting) then
             to_replay := true;
+            wait := WaitMshr;
           else
             found := false;
             if !next_word[victim].busy then
@@ -389,31 +769,80 @@ ruleset pick : sm_t; victim : way_t do
             end;
             if !found then
               to_replay := true;
+              wait := WaitMshr;
             else
-              assert !arch[chosen].busy "busy frame chosen as victim";
+              -- victim lookup is exact
+              victim_live := false;
+              needs_evict := false;
               if next_word[chosen].valid then
-                for t : sm_t do
-                  added[next_word[chosen].line][t] := false;
+                vl := next_word[chosen].line;
+                victim_live := line_has_job(vl);
+                if victim_live then
+                  victim_job := line_job(vl);
                 end;
+                needs_evict := !victim_live &
+                               exists u : sm_t do next_word[chosen].sharers[u] end;
               end;
-              clear_way(next_word[chosen]);
-              next_word[chosen].valid := true;
-              next_word[chosen].line := t3.line;
-              next_word[chosen].busy := true;
-              retag := true;
-              alloc := true;
-              mshr_state := MshrOpen;
-              mshr_line := t3.line;
-              mshr_way := chosen;
-              mshr_targets[0].sm := t3.sm;
-              mshr_targets[0].index := t3.index;
-              mshr_count := 1;
-              mshr_injected := 0;
+              if needs_evict & (!evict_job_ok() | (!t3.from_replay & evict_waiting)) then
+                to_replay := true;
+                wait := WaitEvictJob;
+              else
+                assert !arch[chosen].busy "busy frame chosen as victim";
+                mshr_wait_victim := false;
+                undefine mshr_victim_job;
+                if victim_live then
+                  for u : sm_t do
+                    if next_word[chosen].sharers[u] & !jobs[victim_job].pending[u] then
+                      jobs[victim_job].pending[u] := true;
+                    end;
+                  end;
+                  mshr_wait_victim := true;
+                  mshr_victim_job := victim_job;
+                  cover true "eviction merged into a live job";
+                elsif needs_evict then
+                  assert free_job_exists() "job table overflow at an eviction job";
+                  j := free_job();
+                  jobs[j].valid := true;
+                  jobs[j].line := vl;
+                  jobs[j].store := false;
+                  for u : sm_t do
+                    jobs[j].pending[u] := next_word[chosen].sharers[u];
+                  end;
+                  mshr_wait_victim := true;
+                  mshr_victim_job := j;
+                  cover true "eviction job created";
+                end;
+                mshr_wait_own := job_hit;
+                if job_hit then
+                  mshr_own_job := job_index;
+                else
+                  undefine mshr_own_job;
+                end;
+                clear_way(next_word[chosen]);
+                next_word[chosen].valid := true;
+                next_word[chosen].line := l;
+                next_word[chosen].busy := true;
+                retag := true;
+                alloc := true;
+                mshr_state := MshrOpen;
+                mshr_line := l;
+                mshr_way := chosen;
+                mshr_targets[0].sm := s;
+                mshr_targets[0].index := t3.index;
+                mshr_count := 1;
+                mshr_injected := 0;
+              end;
             end;
+          end;
+
+          if !to_replay & t3.from_replay then
+            replayed_left := true;
+            cover t3.wait = WaitOrder "request replayed for order performed";
           end;
 
         case OpFillDone:
           assert mshr_state = MshrClosed "fill-done without a closed MSHR";
+          assert !job_hit "fill-done pass meets a live job of its line";
           next_word[mshr_way].sector_valid := true;
 
           -- read targets ahead of the first store
@@ -422,7 +851,8 @@ ruleset pick : sm_t; victim : way_t do
           for i : target_t do
             if i < mshr_count then
               if !stop & request_kind[mshr_targets[i].sm][mshr_targets[i].index] = KindRead then
-                perform(next_word, mshr_way, mshr_targets[i].sm, mshr_targets[i].index);
+                perform(mshr_targets[i].sm, mshr_targets[i].index, l);
+                deliver_tracked(next_word, mshr_way, mshr_targets[i].sm, mshr_targets[i].index, l);
               else
                 stop := true;
                 mshr_targets[kept] := mshr_targets[i];
@@ -438,18 +868,73 @@ ruleset pick : sm_t; victim : way_t do
           mshr_count := kept;
           if kept = 0 then
             next_word[mshr_way].busy := false;
-            unblock := true;
+            mshr_unblock := true;
           else
             mshr_state := MshrServe;
           end;
 
         case OpTarget:
           assert mshr_state = MshrServe "target without a serving MSHR";
-          perform(next_word, mshr_way, t3.sm, t3.index);
+          s := t3.sm;
+          perform(s, t3.index, l);
+          if request_kind[s][t3.index] = KindRead then
+            if job_hit then
+              assert read_holds_free() > 0 "read target finds no read slot";
+              cover true "read target held";
+              hold_response(true, s, t3.index, l, version[l], job_index);
+            else
+              deliver_tracked(next_word, mshr_way, s, t3.index, l);
+            end;
+          else
+            version[l] := version[l] + 1;
+            if copies[s][l].valid then
+              copies[s][l].version := version[l];
+            end;
+            others := exists u : sm_t do u != s & next_word[mshr_way].sharers[u] end;
+            if job_hit then
+              for u : sm_t do
+                if u != s & next_word[mshr_way].sharers[u] & !jobs[job_index].pending[u] then
+                  jobs[job_index].pending[u] := true;
+                end;
+              end;
+              hold_response(false, s, t3.index, l, version[l], job_index);
+              cover true "store target merged into a live job";
+              next_word[mshr_way].inv_pending := true;
+            elsif others then
+              assert free_job_exists() "job table overflow at a store job";
+              j := free_job();
+              jobs[j].valid := true;
+              jobs[j].line := l;
+              jobs[j].store := true;
+              for u : sm_t do
+                jobs[j].pending[u] := u != s & next_word[mshr_way].sharers[u];
+              end;
+              store_job := true;
+              store_job_index := j;
+              hold_response(false, s, t3.index, l, version[l], j);
+              cover true "store job created by a target";
+              next_word[mshr_way].inv_pending := true;
+            else
+              observe(l, version[l]);
+              answer(s, t3.index);
+              credits := credits + 1;
+            end;
+            for u : sm_t do
+              if u != s then
+                next_word[mshr_way].sharers[u] := false;
+              end;
+            end;
+          end;
           if t3.index = mshr_targets[mshr_count - 1].index &
              t3.sm = mshr_targets[mshr_count - 1].sm then
             next_word[mshr_way].busy := false;
-            unblock := true;
+            mshr_unblock := true;
+          end;
+
+        case OpJobDone:
+          if word_hit(next_word, l) & !job_hit then
+            next_word[word_way(next_word, l)].inv_pending := false;
+            cover true "job-done pass clears inv pending";
           end;
       end;
 
@@ -459,34 +944,56 @@ ruleset pick : sm_t; victim : way_t do
     end;
 
     -- the operation that ends the MSHR frees it, visible from the next cycle
-    if unblock then
+    if mshr_unblock then
       mshr_state := MshrFree;
       undefine mshr_line;
       undefine mshr_way;
       undefine mshr_targets;
       mshr_count := 0;
       mshr_injected := 0;
+      mshr_wait_victim := false;
+      undefine mshr_victim_job;
+      mshr_wait_own := false;
+      undefine mshr_own_job;
     end;
 
-    -- replay queue write and unblock window
-    if window > 0 then
-      window := window - 1;
-    end;
-    if unblock then
-      window := UNBLOCK_WINDOW;
-      for r : replay_t do
-        if r < replay_count then
-          replay_ready[r] := true;
-        end;
+    -- dead jobs are freed and broadcast on job_done
+    freed_evict := false;
+    for k : job_t do
+      if jobs[k].quarantine > 0 then
+        jobs[k].quarantine := jobs[k].quarantine - 1;
       end;
     end;
-    if to_replay then
-      assert replay_count < REPLAYS "replay queue overflow";
-      replay[replay_count] := old_t3;
-      replay[replay_count].from_replay := true;
-      replay_ready[replay_count] := window > 0 | unblock;
-      replay_count := replay_count + 1;
+    for k : job_t do
+      if jobs[k].valid & !job_live(k) then
+        if mshr_wait_victim & mshr_victim_job = k then
+          mshr_wait_victim := false;
+          undefine mshr_victim_job;
+        end;
+        if mshr_wait_own & mshr_own_job = k then
+          mshr_wait_own := false;
+          undefine mshr_own_job;
+        end;
+        for h : held_t do
+          if held[h].valid & held[h].job = k then
+            held[h].done := true;
+          end;
+        end;
+        if jobs[k].store then
+          jobdone_wait[jobs[k].line] := true;
+        else
+          freed_evict := true;
+        end;
+        jobs[k].valid := false;
+        undefine jobs[k].line;
+        undefine jobs[k].store;
+        jobs[k].quarantine := JOB_QUARANTINE;
+      end;
     end;
+
+    unblock := mshr_unblock | freed_evict | release_unblock | order_unblock;
+    release_unblock := false;
+    order_unblock := RULE_ORDER_UNBLOCK & replayed_left;
 
     -- T2 and T1 hold for one cycle while T3 retags a way of their set
     hold := retag & old_t2.op != OpNone;
@@ -516,6 +1023,14 @@ ruleset pick : sm_t; victim : way_t do
       t4_alloc := false;
       undefine t4_alloc_line;
     end;
+    t4_store_job := store_job;
+    if store_job then
+      t4_store_job_line := old_t3.line;
+      t4_store_job_index := store_job_index;
+    else
+      undefine t4_store_job_line;
+      undefine t4_store_job_index;
+    end;
 
     if hold | old_t2.op = OpNone then
       clear_op(t3);
@@ -523,6 +1038,9 @@ ruleset pick : sm_t; victim : way_t do
       undefine t3_hit;
       undefine t3_way;
       undefine t3_cam;
+      undefine t3_job_hit;
+      undefine t3_job;
+      undefine t3_order;
     else
       t3 := old_t2;
       t3_word := forwarded;
@@ -534,13 +1052,24 @@ ruleset pick : sm_t; victim : way_t do
           undefine t3_way;
         end;
         t3_cam := cam_t2;
+        t3_job_hit := job_hit_t2;
+        if job_hit_t2 then
+          t3_job := job_t2;
+        else
+          undefine t3_job;
+        end;
+        t3_order := order_t2;
       else
         undefine t3_hit;
         undefine t3_way;
         undefine t3_cam;
+        undefine t3_job_hit;
+        undefine t3_job;
+        undefine t3_order;
       end;
     end;
 
+    t0_moves := false;
     if !hold then
       t2 := old_t1;
       if old_t1.op != OpNone then
@@ -549,20 +1078,45 @@ ruleset pick : sm_t; victim : way_t do
         undefine t2_data;
       end;
 
-      -- source select, MSHR operations first, then replays, then new requests
+      -- source select, MSHR operations first, then job-done passes, then the ingress
       clear_op(t1);
+      t1_taken := true;
       if mshr_state = MshrFilled then
         t1.op := OpFillDone;
         t1.line := mshr_line;
         mshr_state := MshrClosed;
-      elsif mshr_state = MshrServe & mshr_injected < mshr_count then
+      elsif mshr_state = MshrServe & mshr_injected < mshr_count &
+            (request_kind[mshr_targets[mshr_injected].sm][mshr_targets[mshr_injected].index] = KindStore |
+             read_holds_free() >= TARGET_HOLD_FREE) then
         t1.op := OpTarget;
         t1.sm := mshr_targets[mshr_injected].sm;
         t1.index := mshr_targets[mshr_injected].index;
         t1.line := mshr_line;
         mshr_injected := mshr_injected + 1;
-      elsif replay_count > 0 & replay_ready[0] then
-        t1 := replay[0];
+      elsif exists k : line_t do jobdone_wait[k] end then
+        found := false;
+        for k : line_t do
+          if !found & jobdone_wait[k] then
+            found := true;
+            t1.op := OpJobDone;
+            t1.line := k;
+            jobdone_wait[k] := false;
+          end;
+        end;
+      else
+        t1_taken := false;
+        if old_t0.op != OpNone then
+          t1 := old_t0;
+          t0_moves := true;
+        end;
+      end;
+    end;
+
+    -- ingress output register, replays ahead of new requests
+    if old_t0.op = OpNone | t0_moves then
+      clear_op(t0);
+      if replay_count > 0 & replay_ready[0] then
+        t0 := replay[0];
         for r : replay_t do
           if r + 1 < replay_count then
             replay[r] := replay[r + 1];
@@ -575,10 +1129,16 @@ ruleset pick : sm_t; victim : way_t do
       else
         -- issue only while free replay entries cover every request in flight
         inflight := 1;
+        if is_request(t1) then
+          inflight := inflight + 1;
+        end;
         if is_request(t2) then
           inflight := inflight + 1;
         end;
-        if is_request(old_t2) then
+        if is_request(t3) then
+          inflight := inflight + 1;
+        end;
+        if to_replay then
           inflight := inflight + 1;
         end;
         if REPLAYS - replay_count >= inflight then
@@ -595,17 +1155,48 @@ ruleset pick : sm_t; victim : way_t do
             end;
           end;
           if picked then
-            t1 := heads[s];
+            t0 := heads[s];
+            t0.seq := next_seq;
+            next_seq := next_seq + 1;
+            if heads[s].kind = KindStore then
+              credits := credits - 1;
+            end;
             clear_op(heads[s]);
           end;
         end;
       end;
     end;
+
+    -- replay queue write, flags registered from the queue of this cycle
+    replay_waiting := exists r : replay_t do
+                        r < old_replay_count & old_replay[r].wait = WaitMshr
+                      end;
+    evict_waiting := exists r : replay_t do
+                       r < old_replay_count & old_replay[r].wait = WaitEvictJob
+                     end;
+    if window > 0 then
+      window := window - 1;
+    end;
+    if unblock then
+      window := UNBLOCK_WINDOW;
+      for r : replay_t do
+        if r < replay_count then
+          replay_ready[r] := true;
+        end;
+      end;
+    end;
+    if to_replay then
+      assert replay_count < REPLAYS "replay queue overflow";
+      replay[replay_count] := old_t3;
+      replay[replay_count].from_replay := true;
+      replay[replay_count].wait := wait;
+      replay_ready[replay_count] := window > 0 | unblock;
+      replay_count := replay_count + 1;
+    end;
   end;
 end;
 
 -- properties
-
 invariant "one way per line"
   forall v : way_t do
     forall w : way_t do
@@ -618,7 +1209,41 @@ invariant "MSHR owns a busy frame"
     arch[v].busy -> (mshr_state != MshrFree & mshr_way = v)
   end;
 
-liveness "every request performed"
+invariant "tracked copy is covered"
   forall s : sm_t do
-    issued[s] = REQUESTS & forall i : index_t do performed[s][i] end
+    forall l : line_t do
+      copies[s][l].valid ->
+        ((arch[copies[s][l].frame].valid & arch[copies[s][l].frame].line = l &
+          arch[copies[s][l].frame].sharers[s]) |
+         exists j : job_t do jobs[j].valid & jobs[j].line = l & jobs[j].pending[s] end)
+    end
   end;
+
+invariant "tracked copy is not older than an observed value"
+  forall s : sm_t do
+    forall l : line_t do
+      copies[s][l].valid -> copies[s][l].version >= observed[l]
+    end
+  end;
+
+invariant "sharer is not also waited for by a job of its line"
+  forall v : way_t do
+    forall s : sm_t do
+      arch[v].valid & arch[v].sharers[s] ->
+        !exists j : job_t do jobs[j].valid & jobs[j].line = arch[v].line & jobs[j].pending[s] end
+    end
+  end;
+
+invariant "live job of a resident line sets inv pending"
+  forall v : way_t do
+    arch[v].valid & !arch[v].busy & line_has_job(arch[v].line) -> arch[v].inv_pending
+  end;
+
+liveness "every request answered"
+  forall s : sm_t do
+    issued[s] = REQUESTS & forall i : index_t do answered[s][i] end
+  end;
+
+liveness "slice drains"
+  mshr_state = MshrFree & forall j : job_t do !jobs[j].valid end &
+  forall h : held_t do !held[h].valid end;

@@ -1,8 +1,14 @@
 #include <algorithm>
+#include <array>
+#include <cstdlib>
 #include <cstring>
+#include <functional>
+#include <map>
 #include <memory>
 #include <set>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "Vbxw_top.h"
 #include "log.h"
@@ -324,5 +330,137 @@ BXW_TEST(model_ce4_cross_sm_replay) {
 
   // every MSHR busy: sm0 stores and sm1 reads and stores around the cycle one is freed
   replay_sweep(tb, 0, 1, name);
+  finish(tb);
+}
+
+namespace {
+
+// sm 1 sends a read and a store of a line whose fill is ending, while other fills end around it
+void same_line_pair_at_fill(Tb& tb, bool store_first, const std::vector<int>& gaps, const char* name) {
+  const int reader = 1;
+  const int filler = 0;
+  const int others = std::min(6, kCfg.num_sm - 2);
+  tb.l1[reader]->settings.caching = false;
+  tb.l1[filler]->settings.caching = false;
+  std::map<int64_t, int> offsets;
+  std::vector<std::pair<int64_t, int64_t>> placed;
+
+  auto run_pass = [&](int pass, int64_t delta, int gap) {
+    uint32_t set = static_cast<uint32_t>(300 + pass) % kCfg.sets;
+    uint64_t line = tb.fresh_line(set);
+    uint64_t addr = line * kLineBytes;
+    std::vector<uint64_t> background;
+    tb.mem.hold_reads(line);
+    tb.l1[filler]->load(addr);
+    for (int k = 0; k < others; k++) {
+      uint64_t other = tb.fresh_line((set + 1 + static_cast<uint32_t>(k)) % kCfg.sets);
+      tb.mem.hold_reads(other);
+      background.push_back(other);
+      tb.l1[2 + k]->load(other * kLineBytes);
+    }
+    bool held = tb.run_until(
+        [&] {
+          if (tb.mem.beats_left(line) != 1) return false;
+          for (uint64_t other : background)
+            if (tb.mem.beats_left(other) != 1) return false;
+          return true;
+        },
+        5000, "the fills to wait for their last beats");
+    if (!held) {
+      ERROR("%s: pass %d: the fills did not reach their last beats", name, pass);
+      tb.mem.release_reads(line);
+      for (uint64_t other : background) tb.mem.release_reads(other);
+      return tb.drain(20000);
+    }
+
+    // the read returns the line as filled when it came first, and the store when it came second
+    std::array<uint8_t, kLineBytes> image = tb.mem.line_image(line);
+    Sector before{};
+    std::memcpy(before.b, image.data(), kSectorBytes);
+    Sector data = random_sector(tb.rng);
+    auto read = tracker();
+    auto store = tracker();
+    uint64_t start = tb.cycle;
+    uint64_t release = tb.cycle + 10;
+
+    // the other fills end every two cycles around the line's own, so that replays find the unblock window open
+    for (int k = 0; k < others; k++)
+      tb.at(release - 6 + 2 * static_cast<uint64_t>(k), [&tb, other = background[k]] { tb.mem.release_reads(other); });
+    tb.at(release, [&tb, line] { tb.mem.release_reads(line); });
+    auto issue_read = [&tb, addr, read] { tb.l1[reader]->load(addr, kScopeGpu, handler_of(read)); };
+    auto issue_store = [&tb, addr, data, store] {
+      tb.l1[reader]->store(addr, 0xffffffffu, data, kScopeGpu, handler_of(store));
+    };
+    uint64_t first = static_cast<uint64_t>(static_cast<int64_t>(release) + delta);
+    tb.at(first, store_first ? std::function<void()>(issue_store) : std::function<void()>(issue_read));
+    tb.at(first + static_cast<uint64_t>(gap),
+          store_first ? std::function<void()>(issue_read) : std::function<void()>(issue_store));
+    bool done = tb.run_until([&] { return read->done && store->done; }, 8000, "the read and the store");
+    uint64_t beat = tb.mem.last_beat(line, start);
+    if (done && beat) {
+      uint64_t older = store_first ? store->result.accept : read->result.accept;
+      int64_t offset = static_cast<int64_t>(older) - static_cast<int64_t>(beat);
+      offsets[offset]++;
+      placed.push_back({delta, offset});
+      if (read->result.from_l1) ERROR("%s: pass %d: the read was answered by the L1 and never reached the slice", name, pass);
+      const Sector& expected = store_first ? data : before;
+      if (read->result.status == kStatusOk && !same_bytes(read->result.data, expected))
+        ERROR("%s: pass %d, gap %d: the read accepted at %llu (last beat at %llu) returned %s", name, pass, gap,
+              (unsigned long long)read->result.accept, (unsigned long long)beat,
+              same_bytes(read->result.data, data)     ? "the store accepted after it"
+              : same_bytes(read->result.data, before) ? "the line without the store accepted before it"
+                                                      : "neither the fill nor the store");
+    } else if (done) {
+      ERROR("%s: pass %d: no last beat of the line was seen", name, pass);
+    }
+    bool drained = tb.drain(20000);
+
+    // and the store itself is seen after an acquire
+    tb.l1[reader]->acquire();
+    Completion after = do_load(tb, reader, addr);
+    if (after.status == kStatusOk && !same_bytes(after.data, data))
+      ERROR("%s: pass %d: a load after the acquire misses the acknowledged store", name, pass);
+    return drained;
+  };
+
+  int pass = 0;
+  for (int round = 0; round < 3; round++)
+    for (int64_t delta = -8; delta <= 8; delta++, pass++)
+      if (!run_pass(pass, delta, gaps[static_cast<size_t>(pass) % gaps.size()])) return;
+
+  // the beat lag varies from pass to pass, so further passes are aimed at the offsets still missing
+  for (int extra = 0; extra < 32 && !placed.empty(); extra++, pass++) {
+    std::vector<int64_t> missing;
+    for (int64_t offset = -4; offset <= 3; offset++)
+      if (!offsets.count(offset)) missing.push_back(offset);
+    if (missing.empty()) break;
+    int64_t want = missing[static_cast<size_t>(extra) % missing.size()];
+    auto nearest = std::min_element(placed.begin(), placed.end(), [&](const auto& a, const auto& b) {
+      return std::abs(a.second - want) < std::abs(b.second - want);
+    });
+    int64_t delta = std::clamp<int64_t>(nearest->first + want - nearest->second + tb.rng.range(-1, 1), -9, 20);
+    if (!run_pass(pass, delta, gaps[static_cast<size_t>(pass) % gaps.size()])) return;
+  }
+
+  // the older request is wanted at T3 while the line's MSHR is closed, which needs these acceptance offsets
+  std::string seen;
+  for (const auto& [offset, count] : offsets) seen += " " + std::to_string(offset) + "x" + std::to_string(count);
+  INFO("%s: older request accepted, in cycles after the line's last beat:%s", name, seen.c_str());
+  for (int64_t offset = -4; offset <= 3; offset++)
+    if (!offsets.count(offset))
+      ERROR("%s: in no pass was the older request accepted %lld cycles after the last beat", name, (long long)offset);
+}
+
+}  // namespace
+
+BXW_TEST(model_ce5_younger_at_t3) {
+  boot(tb);
+  same_line_pair_at_fill(tb, true, {1, 2, 3}, "ce5");
+  finish(tb);
+}
+
+BXW_TEST(model_ce6_younger_at_t1) {
+  boot(tb);
+  same_line_pair_at_fill(tb, false, {0, 1, 2, 3}, "ce6");
   finish(tb);
 }

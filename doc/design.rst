@@ -135,8 +135,8 @@ flight can always be replayed. The hold queue does not count in this check,
 so requests that wait for a throttled SM leave the shared queue and the
 pipeline to the other ports.
 
-An operation at T3 whose line matches an older (sequence number) entry of
-either queue is replayed too. The arbiter skips every SM whose head request
+An operation whose line matches, at T2, an older (sequence number) entry of
+either queue is replayed at T3 too. The arbiter skips every SM whose head request
 matches a line in either queue. The compare uses the low 16 bits of the line
 for the shared queue and the whole line for the hold queue, because a false
 match with a hold entry would stop an unrelated port until a job ends.
@@ -191,16 +191,18 @@ replayed when the one in T0 is older. A request replayed for order alone
 waits for no resource, so the tag pipeline pulses ``unblock`` one cycle after
 a replayed request leaves T3 without being replayed again.
 
-The pipeline model shows two timings that these compares miss (Protocol
-models, Counterexamples, cases 5 and 6). In the model, a waiting entry can
-leave the queue for T0 on the edge after the unblock that frees it, or after
-it was written while the window was open, which the description above does
-not rule out. A younger request of its line that moves into T3 on that edge
-finds it neither in the queue nor, in its T2 compare, in T0. A younger
-request that moves from T0 to T1 on that edge then passes T2 and T3 one stage
-ahead of it, and the two are never compared. The model keeps the order by
-also replaying a request at T3 while an older request of its line is in T0,
-T1 or T2. The top-level tests of both cases pass on the RTL.
+T0 is the ingress output register. T1 is the cycle in which the tag pipeline
+accepts the operation of T0 and reads the tag RAM, and it has no register of
+its own, so an operation moves from T0 straight into the T2 register. An older
+request of the same line behind one in T2 is therefore either still in a replay
+queue or in T0. Both compares are made at T2 and registered for T3. The queue
+compare uses the entries that are valid in that cycle, which include an entry
+that leaves for T0 at its end. A replay entry leaves for T0 only when T0 is
+empty or is accepted by T1 in that cycle, and no new request is presented in
+that cycle. The only order check made at T3 is against the request ahead in T4
+when that request was replayed, because it was written to the replay queue
+after the T2 compare. The pipeline model checks this placement (Protocol
+models, Tag pipeline model).
 
 MSHR life
 ---------

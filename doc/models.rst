@@ -171,12 +171,15 @@ set. Two SMs send two requests each (read or store) to two lines, and the set
 has one frame, so every miss on the other line evicts. The model contains:
 
 * the ingress output register T0, where a new request gets its sequence
-  number in issue order, and stages T1 to T4, with the tag RAM read in T1 and
-  written from T4, and a same-edge read that returns the old word;
+  number in issue order, the cycle T1 in which the tag pipeline accepts one
+  operation (from the MSHR, a job-done pass or T0) and reads the tag RAM
+  without a register of its own, and the registers T2 to T4, with the tag RAM
+  written from T4 and a same-edge read that returns the old word;
 * the T2 compare on a word forwarded from the T4 register, then from the
   register of the word written in the previous cycle, then from the RAM, and
   T3 taking the word from the T4 register whenever it holds one;
-* the one-cycle hold of T1 and T2 when T3 retags a way of their set;
+* the one-cycle hold of T2 when T3 retags a way of its set, during which T1
+  accepts nothing;
 * the MSHR CAM compared in T2, corrected at T3 for the allocation now in T4
   and confirmed against the live entry;
 * MSHR allocation with the victim retagged and marked busy, targets appended
@@ -203,8 +206,10 @@ has one frame, so every miss on the other line evicts. The model contains:
   window. Unblock comes from the freed MSHR, a released read slot, a freed
   eviction job, and one cycle after a replayed request leaves T3 without
   being replayed again;
-* the order compares: at T3 against older entries of the replay queue, the
-  T2 compare against T0, and the compare added for cases 5 and 6 below.
+* the order compares of the microarchitecture (Replay queue): at T2 against
+  the replay queue entries valid in that cycle and against T0, registered for
+  T3, and at T3 against the request in T4 when that request was replayed. A
+  replay entry leaves for T0 only when T0 is empty or accepted by T1.
 
 Each L1 is reduced to the tracked copy of each line, with its data version
 and the frame that delivered it. An invalidation drops the copy and is
@@ -218,34 +223,44 @@ A response leaves the slice at T3, or when its held slot is released.
    * - Size
      - ``pipeline``
      - ``pipeline-targets``
+     - ``pipeline-replays``
    * - SMs, lines, requests per SM
+     - 2, 2, 2
      - 2, 2, 2
      - 2, 2, 2
    * - Frames of the set, MSHRs
      - 1, 1
      - 1, 1
+     - 1, 1
    * - Targets per MSHR
      - 2
      - 3
+     - 2
    * - Issue credits, eviction jobs, jobs
      - 1, 1, 2
      - 2, 1, 3
+     - 1, 1, 2
    * - Read slots, held responses
      - 2, 3
      - 2, 4
+     - 2, 3
    * - Replay queue entries
      - 2
      - 2
+     - 3
 
 The SMs are a scalarset, so the verifier keeps one state of each pair that
 differs only by swapping the two SMs. The read-slot offers are scaled down
 with the table. A request takes a read slot only while both are free (the
 design asks for eight of sixteen), and a read target leaves the MSHR only
-while one is free (four of sixteen).
+while one is free (four of sixteen). The issue limit keeps as many requests
+between T0 and T3 as there are free replay entries, so only
+``pipeline-replays`` has three requests in flight at once.
 
-The model follows the microarchitecture as it now stands. Requests that wait
-for a job or a read slot share the replay queue with every other replay, with
-no limit per SM, and a miss chooses its victim on every pass through T2.
+The model follows the microarchitecture as it now stands, except that it has
+one replay queue. Requests that wait for a job or a read slot share it with
+every other replay, with no limit per SM, and a miss chooses its victim on
+every pass through T2.
 
 .. list-table::
    :header-rows: 1
@@ -292,10 +307,11 @@ Cover points make sure that the runs reach the job table: a read held or
 replayed for a read slot, store jobs created at a hit and by a target, stores
 and store targets merged into a live job, eviction jobs created and merged, a
 read target held, a store job created while a freed index waits out its four
-cycles, replays by the T2 compare, performed order replays, and a job-done
-pass that clears inv pending. A cover that is never hit fails the run, and
-the verifier then skips the liveness check, so a run with a rule switched off
-must drop the covers that the rule makes unreachable. The four covers that
+cycles, order replays by the T2 compares and by the T3 compare with T4,
+performed order replays, and a job-done pass that clears inv pending. A cover
+that is never hit fails the run, and the verifier then skips the liveness
+check, so a run with a rule switched off must drop the covers that the rule
+makes unreachable. The four covers that
 need a second issue credit or a third target are checked only in
 ``pipeline-targets``.
 
@@ -309,8 +325,11 @@ What the model leaves out
   own line are therefore not reached. They need two MSHRs.
 * The registered offers (``alloc_ok``, ``job_ok``, ``evict_job_ok``,
   ``read_hold_ok``, ``target_hold_ok``) are replaced by the live counts with
-  the thresholds above. The issue limit counts the requests in T1 to T3 and
-  the one entering T0.
+  the thresholds above. The issue limit counts the requests in T2 and T3,
+  the one replayed on that edge and the one entering T0.
+* The hold queue is not modelled. Every replay waits in the one queue, in
+  order with the others, and leaves at any unblock, so the hold queue, its
+  overflow into the shared queue and ``hold_release`` are not checked.
 * An unblock makes the waiting entries ready at the edge of the event that
   causes it.
 * Sending and acknowledging an invalidation are one step, so credits,
@@ -334,41 +353,44 @@ Results
    * - ``protocol-tracking``
      - 949,045
      - 5,943,838
-     - 82 s
+     - 70 s
      - No error
    * - ``protocol-victim``
      - 317,336
      - 2,140,799
-     - 26 s
+     - 22 s
      - No error
    * - ``protocol-frames``
      - 203,904
      - 1,140,278
-     - 16 s
+     - 15 s
      - No error
    * - ``protocol-frames-victim``
      - 1,254,758
      - 8,833,388
-     - 119 s
+     - 86 s
      - No error
    * - ``pipeline``
-     - 722,615
-     - 1,965,438
-     - 34 s
+     - 531,293
+     - 1,468,616
+     - 22 s
      - No error, every cover hit
    * - ``pipeline-targets``
-     - 1,265,909
-     - 3,409,576
-     - 69 s
+     - 908,461
+     - 2,486,800
+     - 46 s
+     - No error, every cover hit
+   * - ``pipeline-replays``
+     - 566,973
+     - 1,552,034
+     - 27 s
      - No error, every cover hit
 
 The times are those of one ``make model`` run with three verifier threads
 (``--threads 3`` added to ``MODEL_RUMUR_FLAGS``) on an 8-core machine that
-other jobs shared, which took about seven and a half minutes in all with
-compilation. Without the scalarset, ``pipeline-targets`` has 2,531,135
-states, and it once failed to finish within five minutes while the machine
-was busy. Each rule was also switched off in turn, in the configuration where
-it can be reached.
+other jobs shared, which took six and a half minutes in all with
+compilation. Each rule was also switched off in turn, in the configuration
+where it can be reached.
 
 .. list-table::
    :header-rows: 1
@@ -391,18 +413,24 @@ it can be reached.
    * - Writer stays a sharer only if it already was one
      - ``protocol-tracking``
      - No error, with 2.6 times the states
-   * - T3 compare with older requests in T0 to T2
-       (``RULE_OLDER_IN_FLIGHT``)
+   * - T2 compare with T0 (``RULE_T2_ORDER``)
      - ``pipeline``
-     - Fails within a second: a read overtakes its SM's older store (case 5
-       below)
-   * - T2 compare with T0 (``RULE_T2_ORDER``), with the T3 compare kept
-     - ``pipeline``
-     - No error, with the same state count. The T3 compare catches every
-       case that the T2 compare catches
+     - Fails after 97,622 states: a read overtakes its SM's older store in
+       the timing of case 5 below, with the read in T2 as the replayed store
+       enters T0
+   * - T3 compare with a replayed request in T4 (``RULE_T4_ORDER``)
+     - ``pipeline``, ``pipeline-replays``
+     - No error in ``pipeline``, with 540,993 states. ``pipeline-replays``
+       fails after 150,583 states. SM 0 reads line A twice, one cycle apart.
+       The first read is replayed at T3 only because ``replay_waiting`` is
+       set, while the ``WaitMshr`` entry that set it has just left the queue.
+       The flag is clear in the next cycle, so the second read, compared at
+       T2 before the first was queued, allocates the free MSHR and is
+       performed first
    * - Unblock after a replayed request leaves T3 (``RULE_ORDER_UNBLOCK``)
-     - ``pipeline``
-     - No error at this size, with 554,107 states
+     - ``pipeline``, ``pipeline-replays``
+     - No error in ``pipeline``, with 407,893 states. ``pipeline-replays``
+       reports a state from which not every request can be answered
 
 The liveness checks were also shown to fail. With the unblock of a freed MSHR
 removed, ``pipeline`` reports a state from which not every request can be
@@ -443,8 +471,10 @@ Counterexamples
        replay queue for T1 while the read reaches T3.
      - The read finds no older entry for A in the replay queue, allocates
        the MSHR and is performed before the store.
-     - At T3 a request is also replayed when an older request (by sequence
-       number) of the same line is in T0, T1 or T2 (see cases 5 and 6).
+     - The queue compare is made at T2 against the entries valid in that
+       cycle, including one that leaves at its end, and is registered for T3.
+       A request replayed at T3 after that compare is caught by the T3
+       compare with T4 (Replay queue).
    * - 4. Pipeline, first form of the fix for case 3, comparing the requests
        in T1 and T2 of any SM. No MSHR is busy. SM 1's read of absent line A
        reaches T3 while SM 0's store to A, which entered its SM queue first
@@ -458,8 +488,9 @@ Counterexamples
        is behind a younger one only after a replay, and the compare covers
        every SM. An unblock pulse follows one cycle after a replayed request
        leaves T3 without being replayed again.
-   * - 5. Pipeline, with only the order compares that the microarchitecture
-       states. SM 0 stores to line A and then reads it. The store reaches T3
+   * - 5. Pipeline, with an earlier register placement: a T1 register
+       between T0 and T2, the queue compared at T3 and T2 compared with T0.
+       SM 0 stores to line A and then reads it. The store reaches T3
        while the MSHR of A is closed, with the fill-done pass of A in T1, and
        is replayed. The read enters T0 on that edge and follows the
        fill-done pass, which frees the MSHR on the edge on which the read
@@ -468,19 +499,24 @@ Counterexamples
      - The read finds no older entry in the queue, and its T2 compare was
        made while T0 was empty. It is performed before the store and does
        not return the stored value.
-     - The model replays a request at T3 while an older request of its line
-       is in T0, T1 or T2. The microarchitecture (Replay queue) records the
-       gap.
-   * - 6. Pipeline, first form of the fix for case 5, comparing T3 with T0
-       only. SM 0 reads line A twice. The first read is replayed at a closed
-       MSHR on the edge on which the second enters T0, and it is ready at
-       once because an unblock came within the last four cycles. On the next
-       edge the first read leaves the queue for T0 while the second moves to
-       T1.
+     - The design compares the queue at T2, so the read is replayed because
+       the store is still queued in the cycle the read spends in T2. Without
+       the T1 register the read reaches T2 one cycle earlier, while the store
+       enters T0, and the T2 compare with T0 replays it. The model finds this
+       timing when that compare is switched off.
+   * - 6. Pipeline, with the register placement of case 5 and a T3 compare
+       with T0 added. SM 0 reads line A twice. The first read is replayed at
+       a closed MSHR on the edge on which the second enters T0, and it is
+       ready at once because an unblock came within the last four cycles. On
+       the next edge the first read leaves the queue for T0 while the second
+       moves to T1.
      - The two reads then travel one stage apart, and neither the T2 compare
        with T0 nor the T3 compare with T0 sees them. The second read is
        performed first.
-     - The T3 compare covers T1 and T2 as well.
+     - Without a T1 register a replay entry enters T0 only on an edge on
+       which T1 accepts the request in T0. The second read is then in T2 with
+       the first in T0, and the T2 compare with T0 replays it. Two requests
+       cannot travel one stage apart between T0 and T2.
 
 Decisions made in the models
 ----------------------------
@@ -547,7 +583,7 @@ Each case above becomes a top-level test.
        line, SM 1 is arbitrated first, and no MSHR is busy
      - Both requests complete
    * - Replay that leaves the queue as a younger request of its SM reaches
-       T3 (``model_ce5_younger_at_t3``), or enters T1
+       T3 (``model_ce5_younger_at_t3``), or leaves T0
        (``model_ce6_younger_at_t1``)
      - Cases 5 and 6 at the top level. SM 0 misses on line A and its last
        beat is held, as are the last beats of six other lines missed by
@@ -571,8 +607,7 @@ Relation to the RTL
 The pipeline model follows the RTL as the microarchitecture describes it.
 Sequence numbers are given in issue order at T0 and compared across SMs, a
 read is delivered untracked while the job lookup finds a live job of its
-line, and every replay carries its reason. The model needs one compare that
-the microarchitecture does not state, the T3 compare of cases 5 and 6. The
-top-level tests of both cases pass on the RTL in both builds. Either the RTL
-keeps this order by a means that the microarchitecture does not describe, or
-the tests do not reach the timing, which the ports do not show.
+line, and every replay carries its reason. T1 has no register, and the order
+compares are placed as in the RTL (Replay queue). With them the model finds
+no counterexample, and it needs no compare that the microarchitecture does
+not state. The model has one replay queue where the RTL has two.

@@ -367,6 +367,18 @@ Tests
        in every near order with no MSHR busy, then the same sweep as case 3
        with the store from SM 0
      - Ordering (progress)
+   * - ``model_ce5_younger_at_t3``, ``model_ce6_younger_at_t1``
+     - Counterexamples 5 and 6: SM 1 sends a full store and then a read of a
+       line 1 to 3 cycles apart (ce5), or a read and then a store 0 to 3
+       cycles apart (ce6), while the last beat of the line's fill is held.
+       The first request is swept from 8 cycles before to 8 cycles after the
+       release of that beat, three times, while six other fills end two
+       cycles apart around it. Further passes are aimed at the offsets not
+       yet reached until the first request has been accepted at every offset
+       from 4 cycles before to 3 cycles after the last beat. The read must
+       return the store in ce5 and the line as filled in ce6, and a load
+       after an acquire must return the store
+     - Ordering
    * - ``review_r16_read_waits_for_job``
      - ``BUDGET`` 1 holds SM 1's invalidation of X while SM 2 reads X and
        publishes a flag that SM 1 acquires. A read that returns the new X must

@@ -8,7 +8,7 @@ MODEL_RUMUR_FLAGS ?= --deadlock-detection off --set-capacity 1000000000
 
 # run name, source, edits to the source's constants
 MODEL_RUNS := protocol-tracking protocol-victim protocol-frames protocol-frames-victim pipeline \
-              pipeline-targets
+              pipeline-targets pipeline-replays
 
 protocol-tracking_SOURCE := protocol.m
 protocol-tracking_EDIT := -e ''
@@ -34,6 +34,11 @@ pipeline_EDIT := -e '/cover .*"store merged into a live job"/d' \
 pipeline-targets_SOURCE := pipeline.m
 pipeline-targets_EDIT := -e 's/^  ISSUE_CREDITS : 1;/  ISSUE_CREDITS : 2;/' \
                          -e 's/^  TARGETS : 2;/  TARGETS : 3;/'
+
+# a third replay entry lets three requests be in flight at once
+pipeline-replays_SOURCE := pipeline.m
+pipeline-replays_EDIT := $(pipeline_EDIT) \
+                         -e 's/^  REPLAYS : 2;/  REPLAYS : 3;/'
 
 define model_rules
 $(MODEL_BUILD)/$(1).m: $(MODEL_DIR)/$($(1)_SOURCE) $(MODEL_DIR)/model.mk

@@ -19,10 +19,8 @@ const
 
   -- design rules, switched off only to show what each one prevents
   RULE_T2_ORDER : true;
+  RULE_T4_ORDER : true;
   RULE_ORDER_UNBLOCK : true;
-
-  -- T3 compare with older requests in T0 to T2, not stated by the design
-  RULE_OLDER_IN_FLIGHT : true;
 
 type
   sm_t : scalarset(SMS);
@@ -107,7 +105,6 @@ var
   last_word : word_t;
 
   t0 : op_t;
-  t1 : op_t;
   t2 : op_t;
   t2_data : word_t;
   t3 : op_t;
@@ -125,6 +122,9 @@ var
   t4_store_job : boolean;
   t4_store_job_line : line_t;
   t4_store_job_index : job_t;
+  t4_replay : boolean;
+  t4_replay_line : line_t;
+  t4_replay_seq : seq_t;
 
   mshr_state : mshr_e;
   mshr_line : line_t;
@@ -393,7 +393,6 @@ begin
   last_valid := false;
   undefine last_word;
   clear_op(t0);
-  clear_op(t1);
   clear_op(t2);
   undefine t2_data;
   clear_op(t3);
@@ -411,6 +410,9 @@ begin
   t4_store_job := false;
   undefine t4_store_job_line;
   undefine t4_store_job_index;
+  t4_replay := false;
+  undefine t4_replay_line;
+  undefine t4_replay_seq;
   mshr_state := MshrFree;
   undefine mshr_line;
   undefine mshr_way;
@@ -565,9 +567,8 @@ ruleset pick : sm_t; victim : way_t do
     kept : target_count_t;
     stop : boolean;
     others : boolean;
-    inflight : 0..5;
+    inflight : 0..4;
     old_t0 : op_t;
-    old_t1 : op_t;
     old_t2 : op_t;
     old_t3 : op_t;
     old_ram : word_t;
@@ -581,7 +582,6 @@ ruleset pick : sm_t; victim : way_t do
     store_job : boolean;
     store_job_index : job_t;
     freed_evict : boolean;
-    t1_taken : boolean;
     t0_moves : boolean;
     needs_evict : boolean;
     victim_live : boolean;
@@ -590,7 +590,6 @@ ruleset pick : sm_t; victim : way_t do
     replayed_left : boolean;
   begin
     old_t0 := t0;
-    old_t1 := t1;
     old_t2 := t2;
     old_t3 := t3;
     old_ram := ram;
@@ -612,7 +611,12 @@ ruleset pick : sm_t; victim : way_t do
         if job_hit_t2 then
           job_t2 := line_job(t2.line);
         end;
-        order_t2 := RULE_T2_ORDER & is_request(t0) & t0.line = t2.line & t0.seq < t2.seq;
+
+        -- an entry that leaves for T0 at this edge is still compared here
+        order_t2 := (RULE_T2_ORDER & is_request(t0) & t0.line = t2.line & t0.seq < t2.seq) |
+                    exists r : replay_t do
+                      r < replay_count & replay[r].line = t2.line & replay[r].seq < t2.seq
+                    end;
       end;
     end;
 
@@ -669,19 +673,15 @@ ruleset pick : sm_t; victim : way_t do
                  mshr_state != MshrFree & mshr_line = l;
           assert cam = (mshr_state != MshrFree & mshr_line = l) "MSHR CAM result is stale";
 
+          -- the request ahead, replayed after the T2 compare was registered
           older := t3_order |
-                   (RULE_OLDER_IN_FLIGHT &
-                    ((is_request(t0) & t0.line = l & t0.seq < t3.seq) |
-                     (is_request(t1) & t1.line = l & t1.seq < t3.seq) |
-                     (is_request(t2) & t2.line = l & t2.seq < t3.seq))) |
-                   exists r : replay_t do
-                     r < replay_count & replay[r].line = l & replay[r].seq < t3.seq
-                   end;
+                   (RULE_T4_ORDER & t4_replay & t4_replay_line = l & t4_replay_seq < t3.seq);
 
           if older then
             to_replay := true;
             wait := WaitOrder;
             cover t3_order "younger request replayed by the T2 compare";
+            cover !t3_order "younger request replayed behind the request in T4";
           elsif cam then
             if (mshr_state = MshrOpen | mshr_state = MshrFilled) & mshr_count < TARGETS then
               mshr_targets[mshr_count].sm := s;
@@ -995,7 +995,7 @@ ruleset pick : sm_t; victim : way_t do
     release_unblock := false;
     order_unblock := RULE_ORDER_UNBLOCK & replayed_left;
 
-    -- T2 and T1 hold for one cycle while T3 retags a way of their set
+    -- T2 holds and T1 accepts nothing for one cycle while T3 retags a way of their set
     hold := retag & old_t2.op != OpNone;
 
     -- the RAM write at this edge is not seen by the read on the same edge
@@ -1030,6 +1030,14 @@ ruleset pick : sm_t; victim : way_t do
     else
       undefine t4_store_job_line;
       undefine t4_store_job_index;
+    end;
+    t4_replay := to_replay;
+    if to_replay then
+      t4_replay_line := old_t3.line;
+      t4_replay_seq := old_t3.seq;
+    else
+      undefine t4_replay_line;
+      undefine t4_replay_seq;
     end;
 
     if hold | old_t2.op = OpNone then
@@ -1069,50 +1077,45 @@ ruleset pick : sm_t; victim : way_t do
       end;
     end;
 
+    -- T1 accepts one operation into T2 with the tag RAM read of this cycle,
+    -- MSHR operations first, then job-done passes, then T0
     t0_moves := false;
     if !hold then
-      t2 := old_t1;
-      if old_t1.op != OpNone then
-        t2_data := old_ram;
-      else
-        undefine t2_data;
-      end;
-
-      -- source select, MSHR operations first, then job-done passes, then the ingress
-      clear_op(t1);
-      t1_taken := true;
+      clear_op(t2);
       if mshr_state = MshrFilled then
-        t1.op := OpFillDone;
-        t1.line := mshr_line;
+        t2.op := OpFillDone;
+        t2.line := mshr_line;
         mshr_state := MshrClosed;
       elsif mshr_state = MshrServe & mshr_injected < mshr_count &
             (request_kind[mshr_targets[mshr_injected].sm][mshr_targets[mshr_injected].index] = KindStore |
              read_holds_free() >= TARGET_HOLD_FREE) then
-        t1.op := OpTarget;
-        t1.sm := mshr_targets[mshr_injected].sm;
-        t1.index := mshr_targets[mshr_injected].index;
-        t1.line := mshr_line;
+        t2.op := OpTarget;
+        t2.sm := mshr_targets[mshr_injected].sm;
+        t2.index := mshr_targets[mshr_injected].index;
+        t2.line := mshr_line;
         mshr_injected := mshr_injected + 1;
       elsif exists k : line_t do jobdone_wait[k] end then
         found := false;
         for k : line_t do
           if !found & jobdone_wait[k] then
             found := true;
-            t1.op := OpJobDone;
-            t1.line := k;
+            t2.op := OpJobDone;
+            t2.line := k;
             jobdone_wait[k] := false;
           end;
         end;
+      elsif old_t0.op != OpNone then
+        t2 := old_t0;
+        t0_moves := true;
+      end;
+      if t2.op != OpNone then
+        t2_data := old_ram;
       else
-        t1_taken := false;
-        if old_t0.op != OpNone then
-          t1 := old_t0;
-          t0_moves := true;
-        end;
+        undefine t2_data;
       end;
     end;
 
-    -- ingress output register, replays ahead of new requests
+    -- T0 is loaded only while empty or accepted by T1, replays ahead of new requests
     if old_t0.op = OpNone | t0_moves then
       clear_op(t0);
       if replay_count > 0 & replay_ready[0] then
@@ -1129,9 +1132,6 @@ ruleset pick : sm_t; victim : way_t do
       else
         -- issue only while free replay entries cover every request in flight
         inflight := 1;
-        if is_request(t1) then
-          inflight := inflight + 1;
-        end;
         if is_request(t2) then
           inflight := inflight + 1;
         end;

@@ -185,9 +185,10 @@ def synth(args):
         tcl.write(f"set reset {args.reset}\n")
         tcl.write(f"set out_dir {out}\n")
         tcl.write(f"set sdc_file {Path(args.sdc).resolve()}\n")
-        tcl.write(f"set threads {os.cpu_count()}\n")
+        tcl.write(f"set threads {args.threads or os.cpu_count()}\n")
         for name, values in (("libs", libs), ("lefs", lefs), ("sources", [Path(f).resolve() for f in files]),
-                             ("defines", defines), ("includes", [Path(i).resolve() for i in includes])):
+                             ("defines", defines), ("includes", [Path(i).resolve() for i in includes]),
+                             ("parameters", args.parameter)):
             tcl.write(f"set {name} {{{' '.join(str(v) for v in values)}}}\n")
 
     command = [*shlex.split(args.tool), "--run-record", out / "run.json", args.script, inputs]
@@ -234,13 +235,17 @@ def main():
     parser.add_argument("--top", default="bxw_top")
     commands = parser.add_subparsers(dest="command", required=True)
     elab_parser = commands.add_parser("elab")
+    elab_parser.add_argument("--top", default=argparse.SUPPRESS)
     elab_parser.add_argument("build")
     elab_parser.add_argument("file_list")
     elab_parser.add_argument("out")
     synth_parser = commands.add_parser("synth")
     synth_parser.add_argument("--script", required=True)
+    synth_parser.add_argument("--top", default=argparse.SUPPRESS)
     synth_parser.add_argument("--allow", action="append", default=[])
     synth_parser.add_argument("--reset", default="rst_ni")
+    synth_parser.add_argument("--parameter", action="append", default=[], help="NAME=VALUE of the top")
+    synth_parser.add_argument("--threads", type=int, default=0)
     synth_parser.add_argument("file_list")
     synth_parser.add_argument("sdc")
     synth_parser.add_argument("out")

@@ -12,6 +12,9 @@ foreach define $defines {
 foreach include $includes {
   lappend read_options -include $include
 }
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
+}
 read_rtl -top $top -ignore_assertions {*}$read_options {*}$sources
 
 # equivalence checking needs registers in their written polarity

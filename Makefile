@@ -2,6 +2,7 @@ SHELL := bash
 .DEFAULT_GOAL := ci
 
 -include tools/tools.mk
+-include tools/pnr.mk
 -include dv/dv.mk
 -include model/model.mk
 
@@ -15,7 +16,7 @@ SDC := syn/bxw.sdc
 # a variable that a missing fragment should have defined stops its target only
 need = $(if $(strip $($(1))),,$(error $(1) is not defined: $(2) is missing))
 
-.PHONY: ci lint elab synth mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab synth pnr gate-synth gate-test gate-xcheck mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # the test summary is repeated last, so the closing line counts the tests
 ci:
@@ -56,6 +57,71 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 synth:
 	$(call need,SYNTH_RUN,tools/tools.mk)
 	$(SYNTH_RUN) rtl/bxw_large.f $(SDC) $(BUILD_DIR)/synth
+
+# layout of the small build, unit by unit: make pnr UNIT="binv epoch" PNR_JOBS=2
+PNR_UNITS := ingress tagpipe binv share mshr data resp epoch mem
+UNIT ?= $(PNR_UNITS)
+PNR_JOBS ?= 2
+PNR_CORES ?= 3
+PNR_BUILD := $(BUILD_DIR)/pnr
+PNR_PARAMETERS_resp := Sources=3
+
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(UNIT)) || status=1; \
+	python3 syn/pnr/check.py $(addprefix $(PNR_BUILD)/,$(UNIT)) || status=1; exit $$status
+
+pnr-unit-%:
+	$(call need,SYNTH_RUN,tools/tools.mk)
+	$(call need,PNR_FLOW,tools/pnr.mk)
+	$(call need,PNR_EXE,the router on PATH)
+	$(call need,EQUIV_RUN,tools/pnr.mk)
+	rm -rf $(PNR_BUILD)/$*
+	@mkdir -p $(PNR_BUILD)/$*
+	$(SYNTH_RUN) --top bxw_$* --threads $(PNR_CORES) $(addprefix --parameter ,$(PNR_PARAMETERS_$*)) \
+	  rtl/bxw_small.f $(SDC) $(PNR_BUILD)/$*/synth > $(PNR_BUILD)/$*/synth.out 2>&1 || \
+	  { tail -20 $(PNR_BUILD)/$*/synth.out; exit 1; }
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$* NUM_CORES=$(PNR_CORES) \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	$(EQUIV_RUN) --top bxw_$* --threads $(PNR_CORES) --hints $(PNR_BUILD)/$*/synth/stages \
+	  $(addprefix --parameter ,$(PNR_PARAMETERS_$*)) rtl/bxw_small.f \
+	  $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/equiv
+
+# gate-level checks on the synthesized small build, with the kit's cell models
+# and the macro models of dv/gate
+GATE_BUILD := $(BUILD_DIR)/gate
+GATE_NETLIST := $(GATE_BUILD)/bxw_top_gates.v
+GATE_BIN := $(GATE_BUILD)/sim/Vbxw_tb
+GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_JOBS ?= 3
+
+# the netlist module is renamed, so that the shell with the ports of the RTL
+# can take the name the harness expects
+gate-synth:
+	$(call need,SYNTH_RUN,tools/tools.mk)
+	@mkdir -p $(GATE_BUILD)
+	$(SYNTH_RUN) --threads $(GATE_JOBS) rtl/bxw_small.f $(SDC) $(GATE_BUILD)/synth
+	sed 's/^module bxw_top(/module bxw_top_gates(/' $(GATE_BUILD)/synth/bxw_top.v > $(GATE_NETLIST)
+	@grep -q '^module bxw_top_gates(' $(GATE_NETLIST) || { echo "gate-synth: netlist module not renamed"; exit 1; }
+
+gate-test: gate-synth
+	$(call need,GATE_VERILATE,tools/pnr.mk)
+	@test -n "$(GATE_CELLS)" || { echo "gate-test: no cell models under $(FLOW_HOME)"; exit 1; }
+	rm -rf $(GATE_BUILD)/sim
+	$(GATE_VERILATE) -j $(GATE_JOBS) --top-module bxw_top -o Vbxw_tb \
+	  -CFLAGS "$(DV_CFLAGS) -DBXW_SMALL" -F dv/gate/gate.f $(GATE_NETLIST) $(GATE_CELLS) \
+	  $(addprefix $(DV_HARNESS_DIR)/,$(notdir $(DV_HARNESS))) -Mdir $(GATE_BUILD)/sim \
+	  > $(GATE_BUILD)/sim.log 2>&1 || { tail -30 $(GATE_BUILD)/sim.log; exit 1; }
+	@# no known issue is accepted at gate level
+	python3 dv/run_tests.py --tests dv/gate/tests.txt --known /dev/null --jobs 1 \
+	  --logs $(GATE_BUILD)/logs --build small=$(GATE_BIN)
+
+gate-xcheck: gate-synth
+	$(call need,GATE_SIM,tools/pnr.mk)
+	@test -n "$(GATE_CELLS)" || { echo "gate-xcheck: no cell models under $(FLOW_HOME)"; exit 1; }
+	$(GATE_SIM) -F dv/gate/gate.f $(GATE_NETLIST) $(GATE_CELLS) dv/gate/bxw_gate_xcheck_tb.sv \
+	  --top bxw_gate_xcheck_tb --seed 1 > $(GATE_BUILD)/xcheck.log 2>&1; status=$$?; \
+	  tail -20 $(GATE_BUILD)/xcheck.log; \
+	  grep -q '^PASS: x check' $(GATE_BUILD)/xcheck.log || status=1; exit $$status
 
 # MUTANT_ARGS may limit the parallel builds, as in --jobs 2
 mutants:

@@ -704,6 +704,34 @@ model written in the bench.
      - 64-bit counters across the carry of the low half, the snapshot rule
        and the error address
 
+Gate-level checks
+-----------------
+
+Two checks run on the netlist that synthesis makes of the small build with
+the script of the large build's timing run. The netlist keeps the ASAP7 RAM
+macros, which are simulated with the behavioural models in ``dv/gate``. A
+model drives an unknown read word after a write or an idle cycle, so the RAM
+wrappers must hold the last word they read. The netlist is wrapped in a shell
+with the ports of ``bxw_top``, so that the top-level testbench drives it
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - What it checks
+   * - ``make gate-test``
+     - ``basic_read_write`` of the top-level suite (seed 12, from a random
+       register state), with the reference model, the L1 models and the port
+       monitor checking as they do at RTL
+   * - ``make gate-xcheck``
+     - The netlist starts from unknown values in a four-state simulation with
+       the cell models' timing paths off. Reset is asserted for eight cycles
+       with every valid and ready input low and every payload input unknown.
+       For 64 cycles after reset every ready, valid, interrupt and APB
+       response output of every port must be known
+
 Cover points
 ------------
 

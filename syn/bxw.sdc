@@ -1,5 +1,3 @@
-current_design bxw_top
-
 # times in ps, loads in fF
 set clock_period 3125
 set input_delay_max [expr {0.30 * $clock_period}]
@@ -20,7 +18,7 @@ set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
-# rst_ni is asserted asynchronously and only reaches the reset synchronizer,
-# whose flops release the slice in step with clk_i, so no path from the port
-# has to meet the clock
-set_false_path -from [get_ports rst_ni]
+# rst_ni carries no exception, because one SDC serves the top and each unit.
+# In a unit it is the output of the reset synchronizer, whose release has to
+# meet recovery and removal like data. At the top it reaches only the
+# synchronizer flops, where the check costs nothing.

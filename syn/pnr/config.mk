@@ -1,0 +1,49 @@
+ifeq ($(strip $(UNIT)),)
+$(error UNIT is not set, as in UNIT=binv)
+endif
+
+PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+PROJECT_DIR := $(abspath $(PNR_CONFIG_DIR)/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = bxw_$(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export WORK_HOME = $(PROJECT_DIR)/build/pnr/$(UNIT)
+
+# the netlist of synthesis stands in for the flow's own
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/bxw_$(UNIT).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(PROJECT_DIR)/syn/bxw.sdc
+
+# ram macros that the wrappers placed in this unit
+PNR_MACROS := $(sort $(shell grep -ohE '^ *(fakeram7|fakeregfile)_[0-9]+x[0-9]+ ' $(SYNTH_NETLIST_FILES) 2>/dev/null))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 20
+
+# The clock tree over the 32 data macros is 460 to 610 ps deep, and hold moved
+# by up to 68 ps between the global-route estimate and the routed extraction.
+# A margin of 20 ps missed hold at BC, one of 80 ps missed setup at WC on
+# command inputs that also feed the adders.
+ifeq ($(UNIT),data)
+export HOLD_SLACK_MARGIN = 50
+endif
+
+# hold repair without the stock buffer limit
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold_repair.tcl
+
+# per-corner slack, cell count and unrouted nets for the check script
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/final_checks.tcl

@@ -665,7 +665,38 @@ module bxw_binv
   ))
   else $error("bxw_binv: job-done operation changed before it was taken");
 
+  // Sms invalidated by each job since its create. The tag pipeline never names in a merge
+  // an sm that the job has invalidated, but the unit accepts one that has acknowledged and
+  // invalidates it again, so such a merge clears the record.
+  logic [NumSm-1:0] inv_seen_q[Jobs];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned job = 0; job < Jobs; job++) begin
+        inv_seen_q[job] <= '0;
+      end
+    end else begin
+      for (int unsigned job = 0; job < Jobs; job++) begin
+        for (int unsigned sm = 0; sm < NumSm; sm++) begin
+          if (job_valid_i && command_index == JobIndexWidth'(job) &&
+              (job_cmd_i.create || command_sms[sm] && !send_q[job][sm] && !ack_q[job][sm])) begin
+            inv_seen_q[job][sm] <= 1'b0;
+          end else if (inv_valid_o[sm] && inv_o[sm].job == JobIdWidth'(job)) begin
+            inv_seen_q[job][sm] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar sm = 0; sm < NumSm; sm++) begin : gen_ack_check
+    a_inv_once_per_job :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        inv_valid_o[sm] |-> 32'(inv_o[sm].job) < Jobs && valid_q[inv_o[sm].job[JobIndexWidth-1:0]] &&
+        !inv_seen_q[inv_o[sm].job[JobIndexWidth-1:0]][sm])
+    else
+      $error("bxw_binv: sm %0d got a second invalidation of job %0d", sm, $sampled(inv_o[sm].job));
+
     a_ack_expected :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ack_valid_i[sm] |-> 32'(ack_i[sm].job) < Jobs && valid_q[ack_i[sm].job[JobIndexWidth-1:0]] &&

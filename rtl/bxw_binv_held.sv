@@ -413,6 +413,50 @@ module bxw_binv_held
     end
   end
 
+  // a response whose job was freed leaves within this many cycles with rsp_ready high,
+  // which covers the return of a store job to the free list and every other slot ahead
+  localparam int unsigned ReleaseBound = Slots + 7;
+
+  logic [Slots-1:0] job_freed_q;
+  int unsigned release_wait_q[Slots];
+  logic release_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_freed_q <= '0;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        release_wait_q[slot] <= 0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (hold_onehot[slot]) begin
+          job_freed_q[slot]    <= 1'b0;
+          release_wait_q[slot] <= 0;
+        end else begin
+          if (freed_valid_i && job_q[slot] == freed_index_i) begin
+            job_freed_q[slot] <= 1'b1;
+          end
+          if (used_q[slot] && arrived_q[slot] && job_freed_q[slot] && rsp_ready_i) begin
+            release_wait_q[slot] <= release_wait_q[slot] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    release_late = 1'b0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (used_q[slot] && release_wait_q[slot] >= ReleaseBound) begin
+        release_late = 1'b1;
+      end
+    end
+  end
+
+  a_release_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !release_late)
+  else $error("bxw_binv_held: a response waited %0d cycles after its job was freed", ReleaseBound);
+
   a_hold_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_valid_i |-> slot_ok_q && hold_slot_i == slot_index_q && !used_q[hold_slot_i])

@@ -165,6 +165,48 @@ module bxw_ingress_replay
     end
   end
 
+  // push order and release rule, kept beside the queue
+  int unsigned pushes_q;
+  int unsigned pops_q;
+  int unsigned push_number_q[Depth];
+  int unsigned since_unblock_q;
+  logic [Depth-1:0] unblocked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushes_q        <= 0;
+      pops_q          <= 0;
+      since_unblock_q <= UnblockWindow + 1;
+      unblocked_q     <= '0;
+    end else begin
+      pushes_q        <= pushes_q + 32'(push_i);
+      pops_q          <= pops_q + 32'(pop_i);
+      since_unblock_q <= unblock_i ? 1 : since_unblock_q + 32'(since_unblock_q <= UnblockWindow);
+      for (int unsigned e = 0; e < Depth; e++) begin
+        if (push_i && tail_q == PointerWidth'(e)) begin
+          unblocked_q[e] <= unblock_i || since_unblock_q <= UnblockWindow;
+        end else if (unblock_i) begin
+          unblocked_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      push_number_q[tail_q] <= pushes_q;
+    end
+  end
+
+  pop_in_push_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> push_number_q[head_q] == pops_q)
+  else $error("bxw_ingress: replay entry left out of push order");
+
+  head_release_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_valid_o == (count_q != '0 && unblocked_q[head_q]))
+  else $error("bxw_ingress: replay head offered against the unblock rule");
+
   // a push comes from T3, which holds the failed fill-done pass, so it needs no mark
   no_push_beside_fill_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_error_i |-> !push_i)

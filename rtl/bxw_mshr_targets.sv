@@ -684,6 +684,86 @@ module bxw_mshr_targets
   end
 
 `ifndef SYNTHESIS
+  // targets as written, and the lane each entry serves next
+  logic [ReqTagWidth-1:0] written_tag_q[Mshrs][Targets];
+  logic [Targets-1:0] written_update_q[Mshrs];
+  logic [TargetCountWidth-1:0] served_next_q[Mshrs];
+  logic [TargetCountWidth-1:0] served_count_q[Mshrs];
+  logic served_error_q[Mshrs];
+  logic [TargetCountWidth-1:0] info_first_update;
+  logic [TargetCountWidth-1:0] pass_first_update;
+  logic [MshrIdWidth-1:0] pass_entry;
+  logic [MshrIdWidth-1:0] target_entry;
+  logic pass_descriptors_ok;
+
+  function automatic logic [TargetCountWidth-1:0] first_update_lane(
+      logic [Targets-1:0] updates, logic [TargetCountWidth-1:0] count);
+    logic [TargetCountWidth-1:0] lane;
+    lane = count;
+    for (int j = Targets - 1; j >= 0; j--) begin
+      if (updates[j] && TargetCountWidth'(j) < count) begin
+        lane = TargetCountWidth'(j);
+      end
+    end
+    return lane;
+  endfunction
+
+  assign info_first_update = first_update_lane(written_update_q[s1_index_q], info_count_i);
+  assign pass_entry = pass_head.mshr[MshrIdWidth-1:0];
+  assign target_entry = target_head.mshr[MshrIdWidth-1:0];
+  assign pass_first_update = first_update_lane(
+      written_update_q[pass_entry], served_count_q[pass_entry]
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid_i) begin
+      written_tag_q[write_index_i][write_lane_i] <= write_target_i.tag;
+      written_update_q[write_index_i][write_lane_i] <=
+          write_target_i.kind == ReqWrite || write_target_i.kind == ReqAtomic;
+    end
+    if (target_pop) begin
+      served_next_q[target_entry] <= served_next_q[target_entry] + 1'b1;
+    end
+    if (filldone_push) begin
+      served_next_q[s1_index_q]  <= info_error_i ? info_count_i : info_first_update;
+      served_count_q[s1_index_q] <= info_count_i;
+      served_error_q[s1_index_q] <= info_error_i;
+    end
+  end
+
+  always_comb begin
+    pass_descriptors_ok = 1'b1;
+    for (int j = 0; j < Targets; j++) begin
+      // only the valid bit and the tag of a descriptor are checked here
+      // verilator lint_off UNUSEDSIGNAL
+      fill_target_t descriptor;
+      // verilator lint_on UNUSEDSIGNAL
+      logic expected;
+      descriptor = pass_head.req.data[j*FillTargetWidth+:FillTargetWidth];
+      expected = TargetCountWidth'(j) < served_count_q[pass_entry] &&
+          (served_error_q[pass_entry] || TargetCountWidth'(j) < pass_first_update);
+      if (descriptor.valid != expected || expected && descriptor.tag != written_tag_q[pass_entry][j]) begin
+        pass_descriptors_ok = 1'b0;
+      end
+    end
+  end
+
+  // the fill-done pass serves the targets ahead of the first store or atomic, in lane order
+  a_pass_serves_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_pop |-> pass_descriptors_ok &&
+      pass_head.last == (served_error_q[pass_entry] || pass_first_update == served_count_q[pass_entry]))
+  else
+    $error("bxw_mshr: fill-done pass of entry %0d serves the wrong targets", $sampled(pass_entry));
+
+  // then each other target once, in lane order, the last one marked
+  a_target_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      target_pop |-> served_next_q[target_entry] < served_count_q[target_entry] &&
+      target_head.req.tag == written_tag_q[target_entry][served_next_q[target_entry][TargetIdWidth-1:0]] &&
+      target_head.last == (served_next_q[target_entry] + 1'b1 == served_count_q[target_entry]))
+  else $error("bxw_mshr: target of entry %0d out of order", $sampled(target_entry));
+
   a_pool_take_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_valid_i && write_store_data_i |-> pool_free_q[write_target_i.pool[PoolIdWidth-1:0]] &&

@@ -5,6 +5,7 @@ SHELL := bash
 -include tools/pnr.mk
 -include dv/dv.mk
 -include model/model.mk
+-include formal/formal.mk
 
 BUILDS := large small
 TOP := bxw_top
@@ -137,4 +138,10 @@ ifeq ($(wildcard model/model.mk),)
 .PHONY: model
 model:
 	@echo "model: model/model.mk is missing"; exit 1
+endif
+
+ifeq ($(wildcard formal/formal.mk),)
+.PHONY: formal
+formal:
+	@echo "formal: formal/formal.mk is missing"; exit 1
 endif

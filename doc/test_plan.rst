@@ -732,6 +732,125 @@ unchanged.
        For 64 cycles after reset every ready, valid, interrupt and APB
        response output of every port must be known
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in ``formal/proofs.txt``,
+at most four at a time (``FORMAL_JOBS``), and prints one line per proof with
+its result and run time. Each proof instantiates one unit at a small size,
+``CfgFormal`` of ``formal/bxw_formal_pkg.sv``, and checks it at its ports
+against a reference kept in the proof harness (``formal/*_check.sv``). The
+sizes are two SMs, four jobs with one eviction job and three issue credits,
+eleven held slots with eight read buffers, two link credits, four replay
+entries, and two MSHRs of four targets with two pool entries. The target
+fails when sby, Yosys or a solver is missing, and when a proof fails, ends
+undecided, runs past its time limit or leaves no status file. A proof listed
+in ``formal/known_issues.txt`` with its reason is reported as a known failure
+and does not fail the target.
+
+Yosys reads the harnesses through read_slang, which takes clocked assertions
+of one expression only. Each property is therefore written in that form, with
+shadow registers in the harness where it needs history, and the same property
+is a concurrent assertion at the end of the unit, which runs in every
+simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 16 34 24
+
+   * - Proof
+     - Unit
+     - Engine and depth
+     - Properties
+     - Concurrent assertion
+   * - ``binv_send``
+     - ``bxw_binv_send``
+     - abc pdr, unbounded
+     - No SM holds more invalidations than ``Cfg.LinkCredits``. No SM
+       receives more than ``BUDGET`` invalidations in one window, with each
+       window taking the settings of two cycles before it opens. An SM with a
+       job pending, a credit and a token of the window of the next cycle has
+       an invalidation on its port in the next cycle. An invalidation names a
+       job that had its send bit, with that job's line.
+     - ``a_credit_bound``, ``a_window_budget``, ``a_progress``,
+       ``a_grant_pending``
+   * - ``binv_jobs``
+     - ``bxw_binv``
+     - abc pdr, unbounded
+     - The line lookup finds exactly the live jobs, and no line has two live
+       jobs. The offered index is never allocated, a free returns an
+       allocated index, and an index freed five or more cycles ago is offered
+       again, so none is lost or duplicated. The eviction class is never
+       offered past ``Cfg.EvictJobs``. Each SM gets at most one invalidation
+       per job, with the job's line, and a job is freed only after every SM
+       it covers has acknowledged.
+     - ``a_one_live_job_per_line``, ``a_index_accounted``,
+       ``a_create_free_index``, ``a_eviction_bound``, ``a_inv_once_per_job``,
+       ``a_ack_expected``, ``a_free_only_dead``
+   * - ``binv_held``
+     - ``bxw_binv``
+     - abc bmc3, bounded, 15 cycles from reset
+     - A hold takes a free slot. Every held response leaves once, after it
+       arrived and its job was freed, and the response of one slot picked by
+       the solver goes to its own SM. The issue credit of a store slot returns
+       in the cycle after its response leaves.
+     - ``a_hold_offered``, ``a_release_ready``, ``a_gone_once_used``,
+       ``a_credit_per_store_release``
+   * - ``ingress_replay``
+     - ``bxw_ingress_replay``
+     - abc pdr, unbounded
+     - Entries leave in push order with the line and tag they came with, and
+       the count is the number pushed and not popped, so the queue loses and
+       duplicates nothing and keeps same-line order. The head is offered
+       exactly when it was pushed in the cycle of an unblock or within four
+       cycles after one, or has seen an unblock since.
+     - ``pop_in_push_order``, ``count_matches_valid``,
+       ``head_release_rule``
+   * - ``mshr_targets``
+     - ``bxw_mshr_targets``
+     - abc bmc3, bounded, 15 cycles from reset
+     - A fill-done pass serves, in lane order, every target ahead of the
+       first store or atomic (all of them after a failed fill) and carries
+       ``last`` when nothing remains. The other targets follow one per
+       operation in lane order with their own store data, the last of them
+       carrying ``last``. Together no target is lost, duplicated or served
+       out of order.
+     - ``a_pass_serves_in_order``, ``a_target_in_order``,
+       ``a_free_after_last``
+
+The harnesses assume only what the rest of the slice guarantees to the unit,
+each with its reason in a comment: reset in the first cycle, an L1 that
+acknowledges only invalidations it received and returns only credits it used,
+commands from T3 on the offered job index, held slot and pool entry, a merge
+that names only SMs the job does not cover, data-bank answers once per held
+slot, and MSHR commands in the order of the MSHR life. Besides these, the
+proofs narrow some data to keep the solver fast: ``BUDGET`` and ``WINDOW``
+are at most 7, lines differ only in their two low bits, and the tags, data and
+sequence numbers of requests carry labels that the harness gives them.
+
+A failing proof of ``bxw_binv`` ends with the status ERROR, not FAIL, because
+sby stops while it writes the trace of the counterexample. The target fails
+either way, and the trace can be had from the same harness with the smtbmc
+engine in bmc mode.
+
+The proof ``binv_jobs`` depends on one latency of ``bxw_binv``. A freed job
+index returns to the offer five cycles after its free, which is the
+quarantine of four cycles and the offer register, so the proof must follow a
+change of the quarantine.
+
+The bounded proofs cover every behaviour of the first 15 cycles after reset.
+That is enough for a store job to be created, invalidate, collect its
+acknowledge, return to the free list and release its held response, and for
+an MSHR to take its targets, close, pass its fill-done operation and inject
+its remaining targets. Both were also run with abc pdr for about ten minutes
+without a decision.
+
+The release bound of held responses (a response whose job has been freed
+leaves within ``Cfg.HeldResps`` + 7 cycles in which ``rsp_ready`` is high) is
+checked in simulation only, by ``a_release_bound``. A proof of it with abc pdr
+was not decided within 15 minutes at these sizes, and a bounded proof would
+need more than 30 cycles to reach the bound.
+
 Cover points
 ------------
 

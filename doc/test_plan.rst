@@ -568,6 +568,69 @@ Tests
        A read of X accepted 1 to 20 cycles later, each distance once, must be
        delivered tracked
      - Tracked delivery; Invalidations; R26
+   * - ``throttled_sm_isolation``
+     - Two runs from one reset each, with the same seed and the same
+       program. In both, SM 1 spends a token, tracks two lines, SM 0 stores
+       to each, and 12 reads of those lines from 4 SMs (2 in the small build)
+       follow. Every other SM then streams read and store hits (80%) and
+       misses (20%) to lines of its own in a forced exclusive window, with
+       up to 8 requests outstanding, for 6,000 cycles. The throttled run has
+       ``BUDGET`` 1 and ``WINDOW`` 12,000, so both jobs wait through the
+       measurement, and the other run keeps the reset values. The streaming
+       SMs' responses per cycle in the throttled run must be at least 0.90 of
+       those in the other run, and both figures are reported
+     - Requests that meet (credits or budget exhausted); Budget
+   * - ``hunt_hot_set``
+     - Every kind and scope from every SM on ``Cfg.Ways`` plus 1 lines of
+       one set and one atomic line, with 25% system scope, L1s of 8 sectors,
+       slow credits and a 300-cycle monitor epoch. Every 80 to 300 cycles
+       ``POLICY``, a forced window, ``BUDGET`` (1 to 4), ``WINDOW`` (8 to
+       64), ``LOW_MARK`` or ``THRESHOLD`` is written. Invalidations, hinted
+       reads, victim fills and stores that waited must all occur
+     - Requests that meet; Writes during traffic; Victim fills
+   * - ``hunt_one_line``
+     - Every SM sends reads, masked stores and atomics of every operation and
+       size, 30% of them at system scope, to the four sectors of one line, so
+       that stores and atomics meet on each 8-byte word. A tenth of the
+       reads go to ``Cfg.Ways`` other lines of its set. Every 100 to 400
+       cycles a mode, budget or window register is written as in
+       ``hunt_hot_set``
+     - Requests that meet (atomics from many SMs, store racing atomics);
+       System-scope stores; System-scope atomics
+   * - ``hunt_axi_errors_load``
+     - Random traffic of every kind over 4 sets while the memory fails a
+       fill (SLVERR or DECERR) every 40 to 160 cycles and up to 6 writes.
+       Requests may get ``StatusBusError``, a line that may lose a write-back
+       leaves the value checks, and ``FILL_ERROR`` must be set
+     - Errors
+   * - ``hunt_fill_error_system``
+     - The same with one SM, one set of ``Cfg.Ways`` plus 2 lines, system
+       scope only, no atomics and failed fills only
+     - Errors; System-scope stores
+   * - ``hunt_reset_throttled``
+     - Three resets, each 300 to 1,200 cycles after ``BUDGET`` 1 with a
+       window of 16 to 128 cycles took effect under random traffic with
+       atomics and system scope, with invalidations sent and writes waiting.
+       A read, a store and an atomic wait from the first cycle after each
+       reset, and the read must be accepted in the cycle ``req_ready_o``
+       rises
+     - Clock and reset; Budget
+   * - ``hunt_victim_fill_race``
+     - 80 rounds under forced exclusive ``POLICY`` (forced inclusive now and
+       then). SM 1 reads a sector twice, so the second read takes the clean
+       sector up with a hint, and sends it back as a victim fill while SM 2
+       performs a GPU-, CTA- or system-scope store or atomic on it, the fill
+       sent from 27 cycles before to 12 cycles after the write. SM 2 and an
+       SM that acquires afterwards must then read the written value. Fills
+       must be both kept and dropped
+     - Requests that meet (store racing a victim fill); Victim fills
+   * - ``hunt_backpressure_jobs``
+     - Store-heavy random traffic over 3 sets with ``BUDGET`` 2 and
+       ``WINDOW`` 64, credits held up to 300 cycles on every fourth SM,
+       response ports ready 15% of the time on every third SM, and AR, AW and
+       W ready 40% of the time. Every request must be answered
+     - Requests that meet (credits or budget exhausted, response port held
+       not ready, AXI back-pressure)
    * - ``assertion_sm_field``
      - A request whose ``sm`` differs from its port must fire an RTL assertion
        and still be answered on its port

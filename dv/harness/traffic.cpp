@@ -98,12 +98,12 @@ void RandomTraffic::issue(int sm) {
     // atomic words are read as well, so their results are checked by loads too
     if (!atomic_lines_.empty() && rng.chance(0.15))
       addr = atomic_lines_[rng.range(0, static_cast<int64_t>(atomic_lines_.size()) - 1)] * kLineBytes;
-    cache.load(addr + static_cast<uint64_t>(rng.range(0, 31)), scope);
+    cache.load(addr + static_cast<uint64_t>(rng.range(0, 31)), scope, nullptr, mix_.allowed);
     return;
   }
   pick -= mix_.load;
   if (pick < mix_.store) {
-    cache.store(addr, random_mask(rng), random_sector(rng), scope);
+    cache.store(addr, random_mask(rng), random_sector(rng), scope, nullptr, mix_.allowed);
     return;
   }
   pick -= mix_.store;
@@ -120,7 +120,7 @@ void RandomTraffic::issue(int sm) {
       uint32_t bits;
       std::memcpy(&bits, &operand, 4);
       int op_scope = scope == kScopeSystem ? kScopeGpu : scope;
-      cache.atomic(base + (rng.chance(0.5) ? 4 : 0), kAmoFadd, 0, bits, 0, op_scope, remember);
+      cache.atomic(base + (rng.chance(0.5) ? 4 : 0), kAmoFadd, 0, bits, 0, op_scope, remember, mix_.allowed);
       return;
     }
     int op = static_cast<int>(rng.range(kAmoAdd, kAmoCas));
@@ -129,7 +129,7 @@ void RandomTraffic::issue(int sm) {
     uint64_t operand = rng.next();
     if (op == kAmoAdd) operand |= 1;
     uint64_t compare = rng.chance(0.7) ? last_value_[slot] : rng.next();
-    cache.atomic(base + offset, op, size, operand, compare, scope, remember);
+    cache.atomic(base + offset, op, size, operand, compare, scope, remember, mix_.allowed);
     return;
   }
   pick -= mix_.atomic;

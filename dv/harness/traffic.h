@@ -16,6 +16,8 @@ struct TrafficMix {
   double issue_rate = 0.5;
   int ops_per_sm = 200;
   int active_sms = 0;
+  // statuses every request may get, for traffic that meets injected bus errors
+  unsigned allowed = kAllowOk;
 };
 
 // random program per sm over a pool of conflicting lines and atomic words

@@ -678,8 +678,8 @@ module bxw_binv
     end else begin
       for (int unsigned job = 0; job < Jobs; job++) begin
         for (int unsigned sm = 0; sm < NumSm; sm++) begin
-          if (job_valid_i && command_index == JobIndexWidth'(job) &&
-              (job_cmd_i.create || command_sms[sm] && !send_q[job][sm] && !ack_q[job][sm])) begin
+          if (command_valid_q && command_index == JobIndexWidth'(job) &&
+              (command_create_q || command_sms[sm] && !send_q[job][sm] && !ack_q[job][sm])) begin
             inv_seen_q[job][sm] <= 1'b0;
           end else if (inv_valid_o[sm] && inv_o[sm].job == JobIdWidth'(job)) begin
             inv_seen_q[job][sm] <= 1'b1;

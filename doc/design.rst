@@ -118,9 +118,9 @@ is always a free one.
 Replay queue
 ------------
 
-``bxw_ingress`` holds ``Cfg.ReplayDepth`` replay entries in two queues of
-equal size, the shared queue and the hold queue. A replayed operation waits in
-the hold queue when it waits for an invalidation job (``WaitReadHold`` or
+``bxw_ingress`` holds two replay queues, the shared queue of ``Cfg.ReplayDepth``
+entries and the hold queue of ``Cfg.NumSm`` entries. A replayed operation waits
+in the hold queue when it waits for an invalidation job (``WaitReadHold`` or
 ``WaitEvictJob``), or for order behind a hold queue entry of its line, and the
 hold queue has room. Every other replay, and one that finds the hold queue
 full, waits in the shared queue. An entry of the shared queue waits until an
@@ -131,15 +131,30 @@ read slot or frees an eviction job. Waiting entries leave in order within each
 queue and ahead of new requests, the shared head first. New requests are not
 issued, and the hold head does not leave, while the free shared entries do not
 cover the operations in flight between issue and T3, so every operation in
-flight can always be replayed. The hold queue does not count in this check,
-so requests that wait for a throttled SM leave the shared queue and the
-pipeline to the other ports.
+flight can always be replayed. The hold queue does not count in this check.
+
+Each SM has a count of its waiting operations, which goes up when one of its
+operations is written to the hold queue and down when an operation that left
+the hold queue leaves T3 without being written back to it. The arbiter skips
+an SM while its count is not zero, so from then on the SM adds only the
+operations that it had issued before. ``bxw_ingress`` keeps the SM and the
+source (hold queue or not) of every operation in flight in a FIFO of
+``Cfg.ReplayDepth`` entries, which pops at ``retire``. Operations leave T3 in
+issue order, so its head is the retiring operation.
+
+While no SM has more than one waiting operation, all of them fit in the hold
+queue, so waiters never take a shared entry or stop the issue of unrelated
+requests. An SM has more than one only with operations that it had issued
+before its first one was written to the hold queue. When the waiting
+operations of all SMs exceed ``Cfg.NumSm``, the rest wait in the shared
+queue.
 
 An operation whose line matches, at T2, an older (sequence number) entry of
-either queue is replayed at T3 too. The arbiter skips every SM whose head request
-matches a line in either queue. The compare uses the low 16 bits of the line
-for the shared queue and the whole line for the hold queue, because a false
-match with a hold entry would stop an unrelated port until a job ends.
+either queue is replayed at T3 too. The arbiter also skips every SM whose head
+request matches a line in the shared queue, on the low 16 bits of the line.
+Heads are not compared with the hold queue. A head of a held line is issued,
+replayed for order at T3 into the hold queue, and its SM is then skipped, so
+no compare of the 32 heads against the hold queue is needed.
 
 A replayed operation carries in ``replay_wait`` what it waits for:
 
@@ -179,8 +194,9 @@ queue holds a ``WaitMshr`` or a ``WaitEvictJob`` entry. A new request is
 replayed while the flag of the resource it needs is set, so it cannot take a
 resource that a waiting replay needs. Reads waiting for read slots, and the
 requests of their lines behind them, do not compete for MSHRs and hold back
-nothing. An SM whose invalidations are throttled therefore delays only the
-lines that wait for its acknowledges, and misses on other ports go on.
+only their own SMs. An SM whose invalidations are throttled therefore delays
+only the lines that wait for its acknowledges and the SMs that read them, and
+misses on other ports go on.
 
 Sequence numbers are given in issue order at the ingress output register
 (T0), so only a replayed request can be older than one ahead of it. A replayed
@@ -486,7 +502,7 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - Issue credits given back. Store and atomic requests take one at issue.
    * - ingress to tagpipe
      - ``replay_entry_valid``, ``replay_entry_line``, ``replay_entry_seq``
-       (arrays of ``Cfg.ReplayDepth``, the shared queue first),
+       (arrays of ``Cfg.ReplayDepth + Cfg.NumSm``, the shared queue first),
        ``replay_waiting``, ``evict_waiting``
      - Contents of both replay queues for the same-line check at T3, and
        registered flags that they hold a ``WaitMshr`` or a ``WaitEvictJob``
@@ -918,13 +934,17 @@ target (``targetless``) and is replayed in the same cycle. It meets the live
 MSHR until the fill is done, like every system-scope request, and then hits.
 A replayed system-scope request carries ``fill_waited`` once it has fetched or
 met an open MSHR, and it is then counted as a miss, not a hit, when it is
-performed.
+performed. ``fill_live`` is set on a replay whose own pass fetched or met an
+open MSHR and is cleared otherwise, so it names the fill that the request
+waits for now.
 
 A store that waits for a fill in this way is not a target, so the failed
 fill-done pass cannot answer it. Instead, the tag pipeline raises
-``fill_error`` with the line (``fill_error_line``) in the cycle that the pass
-leaves T3, and every system-scope store of that line with ``fill_waited`` set
-is marked with ``fill_failed`` at the next clock edge, wherever it waits.
+``fill_end`` with the line (``fill_end_line``) in the cycle that every
+fill-done pass leaves T3, and ``fill_error`` with it when the fill failed.
+Every waiting operation of that line with ``fill_live`` set has it cleared at
+the next clock edge, wherever it waits, and a system-scope store among them
+is marked with ``fill_failed`` when the fill failed.
 ``bxw_ingress`` marks its replay queue entries, the operation being loaded
 into T0 and the one held there, and the tag pipeline marks the operation
 loaded into or held in T2. No such store can be in T3 behind the pass, because
@@ -942,19 +962,13 @@ failed is not marked, and it fetches the line again. This includes a store
 that the same-line hazard check held in its SM queue while the marked store
 waited in the replay queue.
 
-``fill_waited`` is never cleared, so it also marks a store whose wait ended
-with a successful fill. A later fill of the line needs an MSHR, which only a
-request that reaches T3 without an older replay of its line can allocate.
-Every request of the line issued after the store is replayed for order while
-the store waits in either replay queue or is ahead of it in the pipeline, so
-such a fill starts only after the store has been performed or answered, or
-when the store misses again and fetches the line itself. An older request of
-the line that still waits can allocate the next MSHR. The store, replayed for
-order behind it, normally meets that MSHR at its next pass and then waits for
-its fill. If the store instead stays in the queue until that fill has failed,
-it is marked although it never met the MSHR. The test
-``system_store_later_fill_error`` covers the later fill after a successful
-one, and it does not build this last case.
+A store whose fill ended without an error has ``fill_live`` clear, so a
+later failed fill of the line marks it only when a later pass met that fill.
+An older request of the line that still waits can allocate the next MSHR
+while the store waits in a replay queue. The store, replayed for order behind
+it, normally meets that MSHR at its next pass and then waits for its fill. If
+it stays in the queue until that fill has failed, it is not marked, and it
+fetches the line itself at its next pass.
 
 A system-scope atomic takes an MSHR (``system_atomic``) and one of eight atomic
 slots (``system_ok``), and replays when either is missing. The MSHR is closed
@@ -987,9 +1001,10 @@ without a free from T3. A system-scope ``AmoFadd`` is a bad request.
      - Write-through at T3, with the write-back and tracker indices offered
        in that cycle.
    * - tagpipe to ingress
-     - ``fill_error``, ``fill_error_line``
-     - A failed fill-done pass left T3. The ingress marks the waiting
-       system-scope stores of the line.
+     - ``fill_end``, ``fill_error``, ``fill_end_line``
+     - A fill-done pass left T3, with ``fill_error`` when the fill failed.
+       The ingress clears ``fill_live`` in the waiting operations of the
+       line and marks the system-scope stores among them after a failure.
    * - mshr to tagpipe
      - ``system_ok``
      - Registered. An atomic slot is free after the allocation of the current

@@ -186,13 +186,15 @@ suite, listed as a known issue.
        SM stops every port until its next window.
      - Performance
      - Requests that wait for a read slot or an eviction job, and the later
-       requests of their lines, wait in a hold queue of eight entries. Only a
-       released read slot or a freed eviction job opens it, and it does not
-       count against the issue of new requests. The SM queues compare the
-       whole line against its entries. The interface specification bounds
-       the other ports at 0.90 of their unthrottled rate while at most eight
-       requests wait in it.
-     - ``review_r23_throttled_readers``
+       requests of their lines, wait in a hold queue with one entry per SM.
+       Only a released read slot or a freed eviction job opens it, and it
+       does not count against the issue of new requests. An SM with a
+       waiting request issues no further request until it has left, so one
+       entry per SM is enough unless an SM sent several waiting requests
+       before its first one began to wait. The interface specification
+       bounds the other ports at 0.90 of their unthrottled rate while the
+       waiting requests fit in the hold queue.
+     - ``review_r23_throttled_readers``, ``throttled_sm_isolation``
    * - R24
      - ``target_hold_ok`` stops the targets of every MSHR, so a store miss to
        an unrelated line waits behind read targets held on a throttled job.
@@ -209,13 +211,11 @@ suite, listed as a known issue.
        victim finds no eviction job in a set that has a line without sharers
        is replayed with ``WaitVictim``, leaves the replay queue at once and
        chooses again with that preference. Misses that still wait for an
-       eviction job wait in the hold queue (see R23). Not closed in the large
-       build: the test leaves sixteen misses waiting for eight eviction jobs,
-       and those beyond the eight hold entries fill the shared queue (a known
-       issue).
-     - ``review_r25_eviction_class`` (known issue in the large build),
-       ``low_budget_prefers_unshared``, the tag pipeline and back-invalidation
-       unit testbenches
+       eviction job wait in the hold queue with one entry per SM (see R23),
+       so misses of sixteen SMs waiting for eight eviction jobs leave the
+       shared queue to other requests.
+     - ``review_r25_eviction_class``, ``low_budget_prefers_unshared``, the
+       tag pipeline and back-invalidation unit testbenches
    * - R26
      - A line keeps its inv pending bit after its last acknowledge until the
        job-done pass, which can come several cycles later, so reads are
@@ -232,11 +232,13 @@ suite, listed as a known issue.
        every waiting store with the flag, so the store could be answered
        with ``StatusBusError`` from a fill that it never waited for.
      - Wrong status
-     - None needed for later requests of the line, which are replayed for
-       order while the store waits, so no fill of the line starts until the
-       store is performed or fetches again. Not closed for an older request
-       of the line that waits in the replay queue: it can start the next
-       fill while the store stays in the queue without meeting it (a known
-       issue, not built by a test). Marking only stores whose last pass met
-       a live MSHR of the line would close it.
-     - ``system_store_later_fill_error``, ``system_store_fill_error``
+     - A replayed operation carries ``fill_live`` only when its last pass
+       fetched or met an open MSHR of its line, every fill-done pass of the
+       line clears it, and a failed fill marks only stores that carry it.
+       A store that stays in a replay queue while an older request of its
+       line starts and fails the next fill is therefore not marked.
+     - ``system_store_older_fill_error``, ``system_store_later_fill_error``
+       and ``system_store_fill_error`` check the status rule, and the tag
+       pipeline unit testbench checks ``fill_live`` at T3. No test builds
+       the case itself: in ``system_store_older_fill_error`` the store
+       fetches the failing fill itself.

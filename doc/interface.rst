@@ -213,18 +213,21 @@ request ports, for example while a response port is held not ready, the count
 starts at the first acceptance on any port.
 
 A request that cannot be performed yet waits inside the slice. Requests that
-wait for an invalidation job take at most eight waiting places of their own.
-These are reads of a line with invalidations outstanding while no held read
-slot is free, misses whose victim needs an eviction job while none is free,
-and the later requests of the same lines. A new request to a line that has
-such a waiting request is not accepted into the slice, so only the ports whose
-head request is to such a line are back-pressured. Requests of other SMs to
-other lines are accepted and served as if no SM were throttled. With one SM's
+wait for an invalidation job have waiting places of their own, one for each SM
+(32 in the large build, 8 in the small one). These are reads of a line with
+invalidations outstanding while no held read slot is free, misses whose victim
+needs an eviction job while none is free, and the later requests of the same
+lines. While an SM has such a waiting request, the slice takes no further
+request from its queue, so its port is back-pressured once the queue is full.
+Ports of SMs without one are not held back. Requests of other SMs to other
+lines are accepted and served as if no SM were throttled. With one SM's
 budget exhausted for a whole window while every other SM streams hits and
 misses to other lines, the sector responses per cycle of those SMs must stay
-at or above 0.90 of the same run without throttling. When more than eight
-such requests wait, the rest share the places of all other requests, and the
-bound does not hold.
+at or above 0.90 of the same run without throttling. The bound holds while the
+waiting requests fit in their places. An SM has more than one waiting request
+only when it sent them before its first one began to wait. Requests beyond
+the places share the places of all other requests, and the bound does not
+hold while they wait.
 
 Scopes
 ~~~~~~
@@ -700,9 +703,10 @@ sharers.
 
 A system-scope store that misses waits for the fill that its miss starts, or
 for a fill of its line that it finds in progress. It gets ``StatusBusError``
-from a failed fill only when it waited for that fill. A fill of the same line
-that starts after the fill it waited for has completed without error never
-sets its status, and the store is then performed and written through like any
+from a failed fill only when it waits for that fill at the time the fill
+fails. Once a fill that it waited for has completed without error, a later
+fill of the line sets its status only when the store misses again or finds
+that fill in progress. Otherwise it is performed and written through like any
 other.
 
 Registers

@@ -23,13 +23,14 @@ module bxw_ingress
     input op_t                          replay_op_i,
     input logic                         retire_i,
     input logic [CreditReturnWidth-1:0] credit_return_i,
+    input logic                         fill_end_i,
     input logic                         fill_error_i,
-    input logic [    LineAddrWidth-1:0] fill_error_line_i,
+    input logic [    LineAddrWidth-1:0] fill_end_line_i,
 
     // replay queue contents
-    output logic                     replay_entry_valid_o[Cfg.ReplayDepth],
-    output logic [LineAddrWidth-1:0] replay_entry_line_o [Cfg.ReplayDepth],
-    output logic [     SeqWidth-1:0] replay_entry_seq_o  [Cfg.ReplayDepth],
+    output logic                     replay_entry_valid_o[replay_entries(Cfg)],
+    output logic [LineAddrWidth-1:0] replay_entry_line_o [replay_entries(Cfg)],
+    output logic [     SeqWidth-1:0] replay_entry_seq_o  [replay_entries(Cfg)],
     output logic                     replay_waiting_o,
     output logic                     evict_waiting_o,
 
@@ -46,16 +47,21 @@ module bxw_ingress
   // longer than a full round-robin turn across both stages
   localparam int unsigned AgeEscapeCycles = 64;
   localparam int unsigned HazardLineBits = 16;
-  // the replay entries are split into a shared queue and a hold queue for requests that wait
-  // for a job, a read slot or an eviction job
-  localparam int unsigned SharedDepth = Cfg.ReplayDepth / 2;
-  localparam int unsigned HoldDepth = Cfg.ReplayDepth - SharedDepth;
+  // the hold queue has one entry per sm
+  localparam int unsigned SharedDepth = Cfg.ReplayDepth;
+  localparam int unsigned HoldDepth = Cfg.NumSm;
+  localparam int unsigned SmIndexWidth = $clog2(Cfg.NumSm);
   localparam int unsigned ReplayCountWidth = $clog2(SharedDepth + 1);
   localparam int unsigned HoldCountWidth = $clog2(HoldDepth + 1);
   localparam int unsigned PendingWidth = ReplayCountWidth + 1;
   localparam int unsigned CreditWidth = $clog2(Cfg.IssueCredits + 1);
   localparam int unsigned CreditSumWidth = CreditWidth > CreditReturnWidth ? CreditWidth + 1 : CreditReturnWidth + 1;
   localparam int unsigned ReqWidth = $bits(req_t);
+
+  typedef struct packed {
+    logic                    from_hold;
+    logic [SmIndexWidth-1:0] sm;
+  } flight_t;
 
   logic                        intake_enable_q;
 
@@ -84,6 +90,8 @@ module bxw_ingress
   logic                        hold_push;
   logic                        hold_wait;
   logic [       HoldDepth-1:0] hold_line_match;
+  logic                        hold_owner;
+  logic [       Cfg.NumSm-1:0] sm_held_q;
   logic                        hold_head_valid;
   op_t                         hold_head_op;
   logic                        hold_pop;
@@ -154,7 +162,7 @@ module bxw_ingress
         .FirstSm        (FirstSm),
         .AgeEscapeCycles(AgeEscapeCycles),
         .HazardLineBits (HazardLineBits),
-        .ExactFrom      (SharedDepth)
+        .HazardEntries  (SharedDepth)
     ) u_group (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
@@ -162,8 +170,9 @@ module bxw_ingress
         .req_valid_i         (member_valid),
         .req_ready_o         (member_ready),
         .req_i               (member_req),
-        .replay_entry_valid_i(replay_entry_valid_o),
-        .replay_entry_line_i (replay_entry_line_o),
+        .sm_held_i           (sm_held_q[FirstSm+:Members]),
+        .replay_entry_valid_i(shared_valid),
+        .replay_entry_line_i (shared_line),
         .credit_want_o       (credit_want[g]),
         .credit_allow_i      (credit_allow[g]),
         .credit_take_o       (credit_take[g]),
@@ -176,62 +185,133 @@ module bxw_ingress
     );
   end
 
+  // operations in flight, oldest first
+  flight_t flight_push;
+  flight_t flight_head;
+  // occupancy is kept by in_flight_q
+  // verilator lint_off UNUSEDSIGNAL
+  logic flight_full;
+  logic flight_empty;
+  logic [ReplayCountWidth-1:0] flight_count;
+  logic flight_almost_full;
+  // verilator lint_on UNUSEDSIGNAL
+
   // replay queues
   // A request that waits for a job, a read slot or an eviction job, or for an older request of
   // such a line, goes to the hold queue, which only a released read slot or eviction job opens.
-  // It then takes no shared entry, so it holds back no other port. A full hold queue sends it
-  // to the shared queue like any other replay.
+  // The port of an sm is held back from the push until each of its waiting requests has left T3
+  // without coming back to the hold queue, so the queue takes new waiters from one sm only while
+  // they were issued before its port was held. A full hold queue sends a waiter to the shared
+  // queue.
   for (genvar e = 0; e < HoldDepth; e++) begin : gen_hold_match
     assign hold_line_match[e] = hold_valid[e] && hold_line[e] == replay_op_i.line;
   end
 
   assign hold_wait = replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob} ||
       (replay_op_i.replay_wait == WaitOrder && hold_line_match != '0);
+  assign hold_owner = retire_i && flight_head.from_hold;
   assign hold_push = replay_valid_i && hold_wait && 32'(hold_count) < HoldDepth;
   assign shared_push = replay_valid_i && !hold_push;
+
+  // waiting requests of each sm, in the hold queue or back in flight from it
+  for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_sm_waiters
+    logic enter;
+    logic leave;
+    logic [HoldCountWidth-1:0] waiters_q;
+    logic [HoldCountWidth-1:0] waiters_next;
+
+    assign enter = hold_push && !hold_owner &&
+        replay_op_i.req.sm[SmIndexWidth-1:0] == SmIndexWidth'(sm);
+    assign leave = hold_owner && !hold_push && flight_head.sm == SmIndexWidth'(sm);
+
+    always_comb begin
+      waiters_next = waiters_q;
+      if (enter) begin
+        waiters_next = waiters_q + 1'b1;
+      end else if (leave) begin
+        waiters_next = waiters_q - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiters_q <= '0;
+        sm_held_q[sm] <= 1'b0;
+      end else begin
+        waiters_q <= waiters_next;
+        sm_held_q[sm] <= waiters_next != '0;
+      end
+    end
+  end
+
+  // operations in flight leave t3 in issue order
+  always_comb begin
+    flight_push = '0;
+    flight_push.from_hold = take_replay && !shared_head_valid;
+    flight_push.sm        = take_replay ? replay_head_op.req.sm[SmIndexWidth-1:0] :
+        new_req.sm[SmIndexWidth-1:0];
+  end
+
+  bxw_fifo #(
+      .T    (flight_t),
+      .Depth(SharedDepth)
+  ) u_flight (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (take_replay || take_new),
+      .data_i       (flight_push),
+      .full_o       (flight_full),
+      .pop_i        (retire_i),
+      .data_o       (flight_head),
+      .empty_o      (flight_empty),
+      .count_o      (flight_count),
+      .almost_full_o(flight_almost_full)
+  );
 
   bxw_ingress_replay #(
       .Cfg  (Cfg),
       .Depth(SharedDepth)
   ) u_replay (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .push_i           (shared_push),
-      .push_op_i        (replay_op_i),
-      .unblock_i        (unblock_i),
-      .fill_error_i     (fill_error_i),
-      .fill_error_line_i(fill_error_line_i),
-      .head_valid_o     (shared_head_valid),
-      .head_op_o        (shared_head_op),
-      .pop_i            (shared_pop),
-      .entry_valid_o    (shared_valid),
-      .entry_line_o     (shared_line),
-      .entry_seq_o      (shared_seq),
-      .count_o          (replay_count),
-      .waiting_o        (shared_waiting),
-      .evict_waiting_o  (shared_evicts)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (shared_push),
+      .push_op_i      (replay_op_i),
+      .unblock_i      (unblock_i),
+      .fill_end_i     (fill_end_i),
+      .fill_error_i   (fill_error_i),
+      .fill_end_line_i(fill_end_line_i),
+      .head_valid_o   (shared_head_valid),
+      .head_op_o      (shared_head_op),
+      .pop_i          (shared_pop),
+      .entry_valid_o  (shared_valid),
+      .entry_line_o   (shared_line),
+      .entry_seq_o    (shared_seq),
+      .count_o        (replay_count),
+      .waiting_o      (shared_waiting),
+      .evict_waiting_o(shared_evicts)
   );
 
   bxw_ingress_replay #(
       .Cfg  (Cfg),
       .Depth(HoldDepth)
   ) u_hold (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .push_i           (hold_push),
-      .push_op_i        (replay_op_i),
-      .unblock_i        (hold_release_i),
-      .fill_error_i     (fill_error_i),
-      .fill_error_line_i(fill_error_line_i),
-      .head_valid_o     (hold_head_valid),
-      .head_op_o        (hold_head_op),
-      .pop_i            (hold_pop),
-      .entry_valid_o    (hold_valid),
-      .entry_line_o     (hold_line),
-      .entry_seq_o      (hold_seq),
-      .count_o          (hold_count),
-      .waiting_o        (hold_waiting),
-      .evict_waiting_o  (hold_evicts)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (hold_push),
+      .push_op_i      (replay_op_i),
+      .unblock_i      (hold_release_i),
+      .fill_end_i     (fill_end_i),
+      .fill_error_i   (fill_error_i),
+      .fill_end_line_i(fill_end_line_i),
+      .head_valid_o   (hold_head_valid),
+      .head_op_o      (hold_head_op),
+      .pop_i          (hold_pop),
+      .entry_valid_o  (hold_valid),
+      .entry_line_o   (hold_line),
+      .entry_seq_o    (hold_seq),
+      .count_o        (hold_count),
+      .waiting_o      (hold_waiting),
+      .evict_waiting_o(hold_evicts)
   );
 
   for (genvar e = 0; e < SharedDepth; e++) begin : gen_shared_entry
@@ -325,11 +405,11 @@ module bxw_ingress
 
   always_ff @(posedge clk_i) begin
     if (take_replay) begin
-      issue_op_q <= fill_error_mark(reissue_op, fill_error_i, fill_error_line_i);
+      issue_op_q <= fill_end_mark(reissue_op, fill_end_i, fill_error_i, fill_end_line_i);
     end else if (take_new) begin
       issue_op_q <= new_op;
-    end else if (fill_error_i) begin
-      issue_op_q <= fill_error_mark(issue_op_q, 1'b1, fill_error_line_i);
+    end else if (fill_end_i) begin
+      issue_op_q <= fill_end_mark(issue_op_q, 1'b1, fill_error_i, fill_end_line_i);
     end
   end
 
@@ -399,10 +479,10 @@ module bxw_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_stalled |=> issue_valid_o)
   else $error("bxw_ingress: issued operation withdrawn before it was taken");
 
-  // a failed fill may mark the waiting operation, and nothing else changes
+  // the end of a fill may mark the waiting operation, and nothing else changes
   op_t issue_op_marked;
 
-  assign issue_op_marked = fill_error_mark(issue_op_o, fill_error_i, fill_error_line_i);
+  assign issue_op_marked = fill_end_mark(issue_op_o, fill_end_i, fill_error_i, fill_end_line_i);
 
   issue_stable_until_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_stalled |=> issue_op_o == $past(
@@ -422,6 +502,24 @@ module bxw_ingress
   hold_leaves_with_shared_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_pop |-> new_issue_ok)
   else $error("bxw_ingress: hold entry left without a shared entry to come back to");
+
+  for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_waiter_checks
+    waiters_never_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(gen_sm_waiters[sm].leave && gen_sm_waiters[sm].waiters_q == '0) &&
+                     !(gen_sm_waiters[sm].enter && 32'(gen_sm_waiters[sm].waiters_q) == HoldDepth))
+    else $error("bxw_ingress: waiting request count of sm %0d wrapped", sm);
+  end
+
+  hold_owner_is_replayed_sm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (hold_owner && replay_valid_i) |->
+                   replay_op_i.req.sm[SmIndexWidth-1:0] == flight_head.sm)
+  else $error("bxw_ingress: retired hold owner is not the replayed operation");
+
+  flight_matches_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(flight_count) == 32'(in_flight_q))
+  else $error("bxw_ingress: in-flight record disagrees with the count");
 
   hold_entries_wait_for_jobs :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_push |-> hold_wait)

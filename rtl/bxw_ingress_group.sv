@@ -7,7 +7,7 @@ module bxw_ingress_group
     parameter int unsigned FirstSm = 0,
     parameter int unsigned AgeEscapeCycles = 64,
     parameter int unsigned HazardLineBits = 16,
-    parameter int unsigned ExactFrom = Cfg.ReplayDepth
+    parameter int unsigned HazardEntries = Cfg.ReplayDepth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,9 +18,12 @@ module bxw_ingress_group
     output logic req_ready_o[Members],
     input  req_t req_i      [Members],
 
-    // replay queue lines for the hazard mask
-    input logic                     replay_entry_valid_i[Cfg.ReplayDepth],
-    input logic [LineAddrWidth-1:0] replay_entry_line_i [Cfg.ReplayDepth],
+    // sms that own a hold entry
+    input logic [Members-1:0] sm_held_i,
+
+    // shared replay queue lines for the hazard mask
+    input logic                     replay_entry_valid_i[HazardEntries],
+    input logic [LineAddrWidth-1:0] replay_entry_line_i [HazardEntries],
 
     // issue credits
     output logic credit_want_o,
@@ -76,7 +79,7 @@ module bxw_ingress_group
     logic [QueueCountWidth-1:0] count;
     logic almost_full;
     // verilator lint_on UNUSEDSIGNAL
-    logic [Cfg.ReplayDepth-1:0] line_match;
+    logic [HazardEntries-1:0] line_match;
 
     // the port index replaces the sm field, which is only checked
     always_comb begin
@@ -106,19 +109,14 @@ module bxw_ingress_group
     assign head_present[m] = !empty;
     assign needs_credit[m] = (head[m].kind == ReqWrite) || (head[m].kind == ReqAtomic);
 
-    // same-line hazard on a partial line address, and on the whole line for the hold
-    // entries, because a false match there would stop the port until a job ends
-    for (genvar e = 0; e < Cfg.ReplayDepth; e++) begin : gen_hazard
-      if (e < ExactFrom) begin : gen_partial
-        assign line_match[e] = replay_entry_valid_i[e] &&
-            (head[m].addr[LineOffsetWidth+:HazardLineBits] ==
-             replay_entry_line_i[e][HazardLineBits-1:0]);
-      end else begin : gen_exact
-        assign line_match[e] = replay_entry_valid_i[e] &&
-            (head[m].addr[AddrWidth-1:LineOffsetWidth] == replay_entry_line_i[e]);
-      end
+    // Compare the head with the shared queue only, on a partial line address. A head of a line
+    // in the hold queue is issued and sent back for order at T3, which holds its own port.
+    for (genvar e = 0; e < HazardEntries; e++) begin : gen_hazard
+      assign line_match[e] = replay_entry_valid_i[e] &&
+          (head[m].addr[LineOffsetWidth+:HazardLineBits] ==
+           replay_entry_line_i[e][HazardLineBits-1:0]);
     end
-    assign hazard[m] = (line_match != '0);
+    assign hazard[m] = (line_match != '0) || sm_held_i[m];
 
     // head age
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -16,9 +16,10 @@ module bxw_ingress_replay
     // release events from the mshr unit
     input logic unblock_i,
 
-    // failed fill of a line
+    // end of a fill of a line
+    input logic                     fill_end_i,
     input logic                     fill_error_i,
-    input logic [LineAddrWidth-1:0] fill_error_line_i,
+    input logic [LineAddrWidth-1:0] fill_end_line_i,
 
     // released head
     output logic head_valid_o,
@@ -101,8 +102,8 @@ module bxw_ingress_replay
     always_ff @(posedge clk_i) begin
       if (push_i && tail_q == PointerWidth'(e)) begin
         storage[e] <= push_op_i;
-      end else if (fill_error_i) begin
-        storage[e] <= fill_error_mark(storage[e], 1'b1, fill_error_line_i);
+      end else if (fill_end_i) begin
+        storage[e] <= fill_end_mark(storage[e], 1'b1, fill_error_i, fill_end_line_i);
       end
     end
   end

@@ -36,11 +36,12 @@ module bxw_tagpipe
     output logic                        retire_o,
     output logic                        unblock_o,
     output logic [CreditCountWidth-1:0] credit_return_o,
+    output logic                        fill_end_o,
     output logic                        fill_error_o,
-    output logic [   LineAddrWidth-1:0] fill_error_line_o,
-    input  logic                        replay_entry_valid_i[Cfg.ReplayDepth],
-    input  logic [   LineAddrWidth-1:0] replay_entry_line_i [Cfg.ReplayDepth],
-    input  logic [        SeqWidth-1:0] replay_entry_seq_i  [Cfg.ReplayDepth],
+    output logic [   LineAddrWidth-1:0] fill_end_line_o,
+    input  logic                        replay_entry_valid_i[replay_entries(Cfg)],
+    input  logic [   LineAddrWidth-1:0] replay_entry_line_i [replay_entries(Cfg)],
+    input  logic [        SeqWidth-1:0] replay_entry_seq_i  [replay_entries(Cfg)],
     input  logic                        replay_waiting_i,
     input  logic                        evict_waiting_i,
     output logic                        init_done_o,
@@ -126,6 +127,7 @@ module bxw_tagpipe
 
   localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned WayWidth = way_width(Cfg);
+  localparam int unsigned ReplayQueueSize = replay_entries(Cfg);
   localparam int unsigned RrpvWidth = 2;
 
   typedef struct packed {
@@ -208,7 +210,7 @@ module bxw_tagpipe
   logic      [       TagWidth-1:0]                t2_victim_tag;
   logic      [       TagWidth-1:0]                t2_ahead_tag;
   logic      [  LineAddrWidth-1:0]                t2_victim_line;
-  logic      [Cfg.ReplayDepth-1:0]                t2_replay_matches;
+  logic      [ReplayQueueSize-1:0]                t2_replay_matches;
   logic                                           t2_same_set_ahead;
   logic                                           t2_same_line_ahead;
   logic                                           t2_ahead_line_is_victim;
@@ -370,9 +372,9 @@ module bxw_tagpipe
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      t2_op_q <= fill_error_mark(accept_op, fill_error_o, fill_error_line_o);
-    end else if (fill_error_o) begin
-      t2_op_q <= fill_error_mark(t2_op_q, 1'b1, fill_error_line_o);
+      t2_op_q <= fill_end_mark(accept_op, fill_end_o, fill_error_o, fill_end_line_o);
+    end else if (fill_end_o) begin
+      t2_op_q <= fill_end_mark(t2_op_q, 1'b1, fill_error_o, fill_end_line_o);
     end
     if (!t2_move) begin
       t2_saved_word_q <= t2_word;
@@ -479,7 +481,7 @@ module bxw_tagpipe
 
   // T2 order checks against the replay queue and the op ahead
   always_comb begin
-    for (int i = 0; i < Cfg.ReplayDepth; i++) begin
+    for (int i = 0; i < ReplayQueueSize; i++) begin
       t2_replay_matches[i] = replay_entry_valid_i[i] &&
                              replay_entry_line_i[i] == t2_op_q.line &&
                              seq_older(replay_entry_seq_i[i], t2_op_q.seq);
@@ -807,8 +809,8 @@ module bxw_tagpipe
     replay_op_o = t3_op_q;
     replay_op_o.src = SrcReplay;
     replay_op_o.replay_wait = replay_wait;
-    replay_op_o.fill_waited = t3_op_q.fill_waited || fetch ||
-        (t3_req.scope == ScopeSystem && mshr_live && !status_i.closed);
+    replay_op_o.fill_live = fetch || (t3_req.scope == ScopeSystem && mshr_live && !status_i.closed);
+    replay_op_o.fill_waited = t3_op_q.fill_waited || replay_op_o.fill_live;
   end
 
   assign retire_o = t3_fire && t3_ingress;
@@ -830,9 +832,10 @@ module bxw_tagpipe
 
   assign unblock_o = unblock_q;
 
-  // failed fill, marks the stores that waited for it
-  assign fill_error_o = t3_fire && t3_op_q.op_type == OpFillDone && t3_op_q.error;
-  assign fill_error_line_o = t3_op_q.line;
+  // fill-done pass, ends the fill that waiting ops of its line met
+  assign fill_end_o = t3_fire && t3_op_q.op_type == OpFillDone;
+  assign fill_error_o = fill_end_o && t3_op_q.error;
+  assign fill_end_line_o = t3_op_q.line;
 
 `ifndef SYNTHESIS
   function automatic logic tags_unique(set_word_t word);
@@ -914,7 +917,7 @@ module bxw_tagpipe
   // handshakes, where a failed fill may mark the waiting issue op in place
   op_t issue_op_marked;
 
-  assign issue_op_marked = fill_error_mark(issue_op_i, fill_error_o, fill_error_line_o);
+  assign issue_op_marked = fill_end_mark(issue_op_i, fill_end_o, fill_error_o, fill_end_line_o);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_valid_i && !issue_ready_o |=> issue_valid_i && issue_op_i == $past(
@@ -944,7 +947,7 @@ module bxw_tagpipe
   // only T2 and the ingress are marked, which holds because a failed fill-done pass retags
   fill_error_holds_same_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_error_o && t2_valid_q && t2_op_q.line == fill_error_line_o |-> !t2_move)
+    fill_error_o && t2_valid_q && t2_op_q.line == fill_end_line_o |-> !t2_move)
   else $error("bxw_tagpipe: op of a failed line left T2 beside its fill-done pass");
 `endif
 

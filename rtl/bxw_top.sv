@@ -97,6 +97,7 @@ module bxw_top
   localparam int unsigned RspSources = 3;
   localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs);
   localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps);
+  localparam int unsigned ReplayQueueSize = replay_entries(Cfg);
   localparam int unsigned LineTagWidth = line_tag_width(Cfg);
 
   logic                                 rst_n;
@@ -109,9 +110,9 @@ module bxw_top
   op_t                                  replay_op;
   logic                                 retire;
   logic         [CreditReturnWidth-1:0] credit_return;
-  logic                                 replay_entry_valid    [Cfg.ReplayDepth];
-  logic         [    LineAddrWidth-1:0] replay_entry_line     [Cfg.ReplayDepth];
-  logic         [         SeqWidth-1:0] replay_entry_seq      [Cfg.ReplayDepth];
+  logic                                 replay_entry_valid    [ReplayQueueSize];
+  logic         [    LineAddrWidth-1:0] replay_entry_line     [ReplayQueueSize];
+  logic         [         SeqWidth-1:0] replay_entry_seq      [ReplayQueueSize];
   logic                                 replay_waiting;
   logic                                 evict_waiting;
   logic                                 init_done;
@@ -122,8 +123,9 @@ module bxw_top
   op_t                                  inject_op;
   logic                                 unblock;
   logic                                 tagpipe_unblock;
+  logic                                 fill_end;
   logic                                 fill_error;
-  logic         [    LineAddrWidth-1:0] fill_error_line;
+  logic         [    LineAddrWidth-1:0] fill_end_line;
   logic                                 mshr_unblock;
   logic         [    LineAddrWidth-1:0] cam_line;
   logic                                 cam_hit;
@@ -328,8 +330,9 @@ module bxw_top
       .replay_op_i         (replay_op),
       .retire_i            (retire),
       .credit_return_i     (credit_return),
+      .fill_end_i          (fill_end),
       .fill_error_i        (fill_error),
-      .fill_error_line_i   (fill_error_line),
+      .fill_end_line_i     (fill_end_line),
       .replay_entry_valid_o(replay_entry_valid),
       .replay_entry_line_o (replay_entry_line),
       .replay_entry_seq_o  (replay_entry_seq),
@@ -359,8 +362,9 @@ module bxw_top
       .retire_o             (retire),
       .unblock_o            (tagpipe_unblock),
       .credit_return_o      (tagpipe_credit_return),
+      .fill_end_o           (fill_end),
       .fill_error_o         (fill_error),
-      .fill_error_line_o    (fill_error_line),
+      .fill_end_line_o      (fill_end_line),
       .replay_entry_valid_i (replay_entry_valid),
       .replay_entry_line_i  (replay_entry_line),
       .replay_entry_seq_i   (replay_entry_seq),

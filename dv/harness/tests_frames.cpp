@@ -510,3 +510,86 @@ BXW_TEST(system_store_later_fill_error) {
   if (failed_fills == 0) ERROR("%s: no later fill of the line failed, so the case was not reached", name);
   finish(tb);
 }
+
+BXW_TEST(system_store_older_fill_error) {
+  boot(tb);
+  const char* name = "system store older fill error";
+  const int rounds = 12;
+  int reached = 0;
+  int store_errors = 0;
+  int failed_fills = 0;
+
+  for (int round = 0; round < rounds; round++) {
+    uint32_t set = static_cast<uint32_t>(160 + round) % kCfg.sets;
+    uint64_t line = tb.fresh_line(set);
+    uint64_t base = line * kLineBytes;
+    uint64_t start = tb.cycle;
+    uint64_t errors_before = tb.mem.read_error_count;
+
+    // a read starts the first fill, which is held at the memory
+    tb.mem.hold_reads(line);
+    tb.l1[0]->load(base, kScopeGpu);
+    if (!tb.run_until([&] { return tb.mem.first_ar(line, start) != 0; }, 2000, "the first fetch of the line")) break;
+
+    // an atomic and a read of the line wait ahead of the store, and the store meets the first fill
+    tb.l1[2]->atomic(base + 64, kAmoAdd, 0, 1, 0, kScopeSystem);
+    tb.run(static_cast<uint64_t>(2 + round % 4));
+    Completion older;
+    bool older_done = false;
+    tb.l1[3]->load(base + 96, kScopeGpu,
+                   [&](const Completion& c) {
+                     older = c;
+                     older_done = true;
+                   },
+                   kAllowOk | kAllowBusError);
+    tb.run(static_cast<uint64_t>(2 + round / 4));
+    Sector data = random_sector(tb.rng);
+    const uint32_t mask = 0x00ffff00u;
+    Completion store;
+    bool store_done = false;
+    tb.l1[1]->store(base + 32, mask, data, kScopeSystem,
+                    [&](const Completion& c) {
+                      store = c;
+                      store_done = true;
+                    },
+                    kAllowOk | kAllowBusError);
+    tb.run(20);
+
+    // the first fill completes, and the next fetch of the line fails
+    tb.mem.fail_read(line);
+    tb.mem.release_reads(line);
+    if (!tb.run_until([&] { return store_done && older_done; }, 20000, "the store and the older read")) break;
+    tb.drain();
+
+    int failed = static_cast<int>(tb.mem.read_error_count - errors_before);
+    uint64_t first = tb.mem.first_ar(line, start);
+    uint64_t refetch = tb.mem.first_ar(line, first + 1);
+    bool store_error = store.status == kStatusBusError;
+    failed_fills += failed;
+    store_errors += store_error;
+    if (failed && refetch > store.accept && refetch < store.first_valid) reached++;
+
+    // a bus error needs a failed fill that started while the store waited
+    if (failed > 1) ERROR("%s: round %d, %d fills failed with one error injected", name, round, failed);
+    if (store_error && !(failed && refetch > store.accept && refetch < store.first_valid))
+      ERROR("%s: round %d, store answered with a bus error without a failed fill during its wait", name, round);
+
+    // an answered store is written through, a failed one leaves memory alone
+    for (int byte = 0; byte < kSectorBytes; byte++) {
+      uint64_t addr = base + 32 + static_cast<uint64_t>(byte);
+      bool written = !store_error && ((mask >> byte) & 1u);
+      uint8_t expected = written ? data.b[byte] : tb.mem.pattern_byte(addr);
+      if (tb.mem.read_byte(addr) != expected) {
+        ERROR("%s: round %d, memory byte %d of the store is %#x, expected %#x with the store answered %s", name,
+              round, byte, tb.mem.read_byte(addr), expected, status_name(store.status));
+        break;
+      }
+    }
+    DEBUG("%s: round %d, store %s, older read %s, failed fill %d, refetch @%llu", name, round,
+          status_name(store.status), status_name(older.status), failed, (unsigned long long)refetch);
+  }
+  INFO("%s: %d rounds, %d failed fills, %d started while the store waited, %d stores answered with a bus error",
+       name, rounds, failed_fills, reached, store_errors);
+  if (reached == 0) ERROR("%s: no failed fill started while the store waited, so the case was not reached", name);
+  finish(tb);
+}

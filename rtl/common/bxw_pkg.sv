@@ -45,7 +45,7 @@ package bxw_pkg;
       ReadHolds: 16,
       HeldResps: 40,
       LinkCredits: 8,
-      ReplayDepth: 16,
+      ReplayDepth: 8,
       SmQueueDepth: 2,
       RspQueueDepth: 4,
       AxiDataWidth: 256,
@@ -70,7 +70,7 @@ package bxw_pkg;
       ReadHolds: 16,
       HeldResps: 28,
       LinkCredits: 8,
-      ReplayDepth: 16,
+      ReplayDepth: 8,
       SmQueueDepth: 2,
       RspQueueDepth: 4,
       AxiDataWidth: 128,
@@ -79,6 +79,11 @@ package bxw_pkg;
       MonitorWays: 4,
       FilterBits: 1024
   };
+
+  // the shared replay queue, then one hold entry per sm
+  function automatic int unsigned replay_entries(cfg_t cfg);
+    return cfg.ReplayDepth + cfg.NumSm;
+  endfunction
 
   // build chosen by the file list
 `ifdef BXW_SMALL
@@ -275,6 +280,7 @@ package bxw_pkg;
     logic                      credit;
     logic                      fill_waited;
     logic                      fill_failed;
+    logic                      fill_live;
     logic [MaxMshrIdWidth-1:0] mshr;
     logic                      last;
     logic                      error;
@@ -466,12 +472,16 @@ package bxw_pkg;
     return upper | LineAddrWidth'(folded);
   endfunction
 
-  // a failed fill of the line answers a system-scope store that waited for it
-  function automatic op_t fill_error_mark(op_t op, logic fill_error,
-                                          logic [LineAddrWidth-1:0] line);
-    if (fill_error && op.op_type == OpRequest && op.req.kind == ReqWrite &&
-        op.req.scope == ScopeSystem && op.fill_waited && op.line == line) begin
-      op.fill_failed = 1'b1;
+  // The fill-done pass of a line ends the fill that its waiting operations met on their last
+  // pass. A failed one answers the system-scope stores among them, and a later fill of the
+  // line answers only the stores that meet it.
+  function automatic op_t fill_end_mark(op_t op, logic fill_end, logic fill_error,
+                                        logic [LineAddrWidth-1:0] line);
+    if (fill_end && op.op_type == OpRequest && op.fill_live && op.line == line) begin
+      if (fill_error && op.req.kind == ReqWrite && op.req.scope == ScopeSystem) begin
+        op.fill_failed = 1'b1;
+      end
+      op.fill_live = 1'b0;
     end
     return op;
   endfunction

@@ -41,11 +41,12 @@ module tb_tagpipe;
   logic retire;
   logic unblock;
   logic [5:0] credit_return;
+  logic fill_end;
   logic fill_error;
-  logic [LineAddrWidth-1:0] fill_error_line;
-  logic replay_entry_valid[Cfg.ReplayDepth];
-  logic [LineAddrWidth-1:0] replay_entry_line[Cfg.ReplayDepth];
-  logic [SeqWidth-1:0] replay_entry_seq[Cfg.ReplayDepth];
+  logic [LineAddrWidth-1:0] fill_end_line;
+  logic replay_entry_valid[replay_entries(Cfg)];
+  logic [LineAddrWidth-1:0] replay_entry_line[replay_entries(Cfg)];
+  logic [SeqWidth-1:0] replay_entry_seq[replay_entries(Cfg)];
   logic replay_waiting;
   logic evict_waiting;
   logic init_done;
@@ -130,8 +131,9 @@ module tb_tagpipe;
       .retire_o             (retire),
       .unblock_o            (unblock),
       .credit_return_o      (credit_return),
+      .fill_end_o           (fill_end),
       .fill_error_o         (fill_error),
-      .fill_error_line_o    (fill_error_line),
+      .fill_end_line_o      (fill_end_line),
       .replay_entry_valid_i (replay_entry_valid),
       .replay_entry_line_i  (replay_entry_line),
       .replay_entry_seq_i   (replay_entry_seq),
@@ -369,8 +371,9 @@ module tb_tagpipe;
     logic                      retire;
     logic                      unblock;
     logic [5:0]                credit;
+    logic                      fill_end;
     logic                      fill_error;
-    logic [LineAddrWidth-1:0]  fill_error_line;
+    logic [LineAddrWidth-1:0]  fill_end_line;
     logic                      alloc_valid;
     mshr_alloc_t               alloc;
     logic                      append_valid;
@@ -666,9 +669,15 @@ module tb_tagpipe;
         (req.amo_op == AmoFadd && req.amo_size == AmoSize64);
   endfunction
 
-  function automatic bit waits_for_failed_fill(op_t op, logic [LineAddrWidth-1:0] line);
-    return op.op_type == OpRequest && op.req.scope == ScopeSystem && op.req.kind == ReqWrite &&
-        op.fill_waited && op.line == line;
+  // the fill-done pass of a line ends the fill that a waiting op met on its last pass
+  function automatic bit met_ended_fill(op_t op, logic [LineAddrWidth-1:0] line);
+    return op.op_type == OpRequest && op.fill_live && op.line == line;
+  endfunction
+
+  function automatic op_t end_fill(op_t op, bit error);
+    if (error && op.req.scope == ScopeSystem && op.req.kind == ReqWrite) op.fill_failed = 1'b1;
+    op.fill_live = 1'b0;
+    return op;
   endfunction
 
   function automatic bit is_write(req_kind_e kind);
@@ -1314,10 +1323,10 @@ module tb_tagpipe;
           s.replay_op.seq == op.seq && s.replay_op.line == op.line && s.replay_op.src == SrcReplay,
           {name, ": replay op"});
       // a system-scope request that waits for a fill is counted as a miss when performed
-      expect_true(
-          s.replay_op.fill_waited ==
-              (op.fill_waited || fetch || (system && index >= 0 && !m_closed[index])),
-          {name, ": replay op fill wait"});
+      expect_true(s.replay_op.fill_live == (fetch || (system && index >= 0 && !m_closed[index])),
+                  {name, ": replay op live fill"});
+      expect_true(s.replay_op.fill_waited == (op.fill_waited || s.replay_op.fill_live),
+                  {name, ": replay op fill wait"});
       expect_true(s.replay_op.fill_failed == op.fill_failed, {name, ": replay op fill failure"});
       expect_true(!(system_store && op.fill_failed) || reason == WaitOrder, {
                   name, ": store of a failed fill replayed for a resource"});
@@ -1682,8 +1691,8 @@ module tb_tagpipe;
       expect_true(live_job(op.line) < 0, {name, ": fill-done with a live job"});
       expect_true(!s.job_valid && !s.mark_valid, {name, ": fill-done side effects"});
       expect_true(s.credit == (op.error ? 6'(credits) : 6'd0), {name, ": credit"});
-      expect_true(s.fill_error == op.error && (!op.error || s.fill_error_line == op.line), {
-                  name, ": failed fill line"});
+      expect_true(s.fill_end && s.fill_error == op.error && s.fill_end_line == op.line, {
+                  name, ": fill end and its line"});
       answered += descriptor_count(op.req.data);
       if (op.error) begin
         fill_errors_seen++;
@@ -1761,7 +1770,7 @@ module tb_tagpipe;
       expect_true(
           !s.cmd_valid && !s.alloc_valid && !s.append_valid && !s.replay_valid &&
                   !s.free_valid && !s.retire && s.credit == 0 && !s.job_valid &&
-                  !s.mark_valid && !s.update_valid && s.events == '0 && !s.fill_error,
+                  !s.mark_valid && !s.update_valid && s.events == '0 && !s.fill_end,
           "output without an op leaving T3");
     end
     // a miss sent back to choose its victim again releases the replays itself
@@ -1812,16 +1821,16 @@ module tb_tagpipe;
     end
     while (gone.size() > 0 && gone[0].removed + StallLimit < cycle) void'(gone.pop_front());
 
-    // a failed fill answers every system-scope store of its line that waited for a fill
-    if (s.fill_error) begin
+    // a failed fill answers the system-scope stores of its line that met it on their last pass
+    if (s.fill_end) begin
       foreach (inflight[i]) begin
-        if (waits_for_failed_fill(inflight[i].op, s.fill_error_line)) begin
-          inflight[i].op.fill_failed = 1'b1;
+        if (met_ended_fill(inflight[i].op, s.fill_end_line)) begin
+          inflight[i].op = end_fill(inflight[i].op, s.fill_error);
         end
       end
       foreach (replays[i]) begin
-        if (waits_for_failed_fill(replays[i].op, s.fill_error_line)) begin
-          replays[i].op.fill_failed = 1'b1;
+        if (met_ended_fill(replays[i].op, s.fill_end_line)) begin
+          replays[i].op = end_fill(replays[i].op, s.fill_error);
         end
       end
     end
@@ -1886,7 +1895,7 @@ module tb_tagpipe;
     // only replays that wait for an mshr-side resource hold back new allocations
     replay_waiting <= replays_waiting_for(WaitMshr);
     evict_waiting <= replays_waiting_for(WaitEvictJob);
-    for (int i = 0; i < Cfg.ReplayDepth; i++) begin
+    for (int i = 0; i < replay_entries(Cfg); i++) begin
       replay_entry_valid[i] <= i < replays.size();
       replay_entry_line[i]  <= i < replays.size() ? replays[i].op.line : '0;
       replay_entry_seq[i]   <= i < replays.size() ? replays[i].op.seq : '0;
@@ -1953,7 +1962,7 @@ module tb_tagpipe;
             issue_valid <= 1'b1;
             issue_op <= op;
           end
-        end else if (ops_left > 0 && replays.size() + ingress_in_flight < Cfg.ReplayDepth &&
+        end else if (ops_left > 0 && replays.size() + ingress_in_flight < replay_entries(Cfg) &&
                      $urandom_range(
                 3
             ) != 0) begin
@@ -1967,9 +1976,9 @@ module tb_tagpipe;
           end
         end
       end
-    end else if (s.fill_error && waits_for_failed_fill(issue_op, s.fill_error_line)) begin
+    end else if (s.fill_end && met_ended_fill(issue_op, s.fill_end_line)) begin
       // the ingress marks its waiting operation in place
-      issue_op.fill_failed <= 1'b1;
+      issue_op <= end_fill(issue_op, s.fill_error);
     end
   endtask
 
@@ -1985,8 +1994,9 @@ module tb_tagpipe;
     s.retire = retire;
     s.unblock = unblock;
     s.credit = credit_return;
+    s.fill_end = fill_end;
     s.fill_error = fill_error;
-    s.fill_error_line = fill_error_line;
+    s.fill_end_line = fill_end_line;
     s.alloc_valid = alloc_valid;
     s.alloc = alloc;
     s.append_valid = append_valid;
@@ -2813,7 +2823,7 @@ module tb_tagpipe;
     low_budget = 1'b0;
     replay_waiting = 1'b0;
     evict_waiting = 1'b0;
-    for (int i = 0; i < Cfg.ReplayDepth; i++) begin
+    for (int i = 0; i < replay_entries(Cfg); i++) begin
       replay_entry_valid[i] = 1'b0;
       replay_entry_line[i]  = '0;
       replay_entry_seq[i]   = '0;

@@ -527,6 +527,20 @@ Tests
        the first fill fails, and a later system-scope store of the same SM
        must be performed, with memory and a read holding its bytes only
      - Errors (fill); System-scope stores
+   * - ``system_store_later_fill_error``
+     - Rounds in which a read fetches a line while a system-scope store waits
+       for that fill, the first fill completes and the next fetch of the line
+       fails. One failed fill may answer only the requests that fetched or
+       met it, so the store must not take the bus error of the later fetch
+     - Errors (fill); System-scope stores
+   * - ``system_store_older_fill_error``
+     - Rounds in which an atomic and a read of a line wait ahead of a
+       system-scope store that met the first fill of the line, the first fill
+       completes and the next fetch fails. A bus error needs a failed fill
+       that started while the store waited, and memory must match each
+       answer. The rounds reach the store fetching the failing fill itself,
+       not the store waiting behind the older requests only
+     - Errors (fill); System-scope stores
    * - ``review_r22_window_phase``
      - ``BUDGET`` 1 and ``WINDOW`` 64. Pairs of stores to two lines that SM 1
        holds tracked are timed until the first invalidation of a pair has been

@@ -6,8 +6,9 @@ one L1 model per SM, an AXI memory model and a transaction-level reference
 model of GPU-scope memory, and it reads and writes registers through an APB4
 master. Everything it expects comes from the interface specification and from
 its own models, never from the RTL. The same sources build with the simulator
-(``make test``) and with plain Verilator (``make test-verilator``), which is
-the build used for line and branch coverage.
+(``make test``) and with plain Verilator (``make test-verilator``), and the
+coverage build adds Verilator's line coverage and the cover points to the
+same sources.
 
 Each test is a named scenario with a fixed seed, listed in
 ``dv/tests/tests.txt`` together with a time limit, and runs in both builds.
@@ -692,6 +693,16 @@ Tests
    * - ``perf_*``
      - Measurements below
      - Performance targets; R7
+   * - ``coverage_mixed_errors``
+     - A fill error, then a write-back error while ``FILL_ERROR`` is set,
+       clearing one bit and then the other, and a new error after the clear,
+       with ``ERR_STATUS``, ``ERR_ADDR`` and ``irq_o`` checked at each step
+     - Registers; ``cp_error_while_status_set``
+   * - ``coverage_victim_fill_free_frame``
+     - A hinted sector whose line was evicted by conflicting reads, handed
+       back after system-scope atomics removed lines of its set, must be kept
+       (victim fills kept counter) and then hit
+     - Victim fills; ``cp_fill_keep_free_frame``
 
 Measurements
 ------------
@@ -931,30 +942,146 @@ need more than 30 cycles to reach the bound.
 Cover points
 ------------
 
-These are collected from the coverage build once the features behind them are
-in the RTL:
+The coverage build binds ``bxw_cover_points`` (``dv/coverage/``) into
+``bxw_top``. Each point is a cover property on the ports, on the signals
+between units or on the T3 decision, and counts the cycles in which its event
+holds. The two L1 points are counted by the L1 models of the testbench. A point
+that no test reaches in either build fails ``make coverage``, unless the known
+issues of the README name it with a reason.
 
-* a read performed while its line has invalidations outstanding (delivered
-  untracked, data held until the job completes);
-* a store joining a live job of its line, and a job completing while another
-  job of the line is live;
-* an invalidation crossing a read response of its line in the L1 (rule 3),
-  and an own store or acquire crossing an outstanding read (rule 4);
-* credits and tokens of one SM exhausted with a miss waiting for a frame whose
-  line has sharers;
-* a region changing mode while its lines have invalidations in flight;
-* a victim fill dropped for each of its five reasons, and one kept into a free
-  frame and into a resident line;
-* a replayed request whose line matches an older replay entry, and a full
-  replay queue;
-* a secondary miss appended in the cycle before the last fill beat, and one
-  replayed after the fill-done pass;
-* back-to-back read-modify-writes of one sector, with forwarding;
-* a fill error on a primary miss and on a sector miss of a resident dirty line;
-* a write-back error, and a second error while ``ERR_STATUS`` is set;
-* an asynchronous reset with AXI bursts, invalidations and held responses
-  outstanding;
-* every ``AWATOP`` code, and AtomicCompare at both halves of its container.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Event
+   * - ``cp_read_held_by_job``
+     - A read performed while its line has invalidations outstanding, so it is
+       delivered untracked and held until the job completes
+   * - ``cp_store_joins_job``
+     - A store or atomic merged into a live job of its line
+   * - ``cp_job_done_line_live``
+     - A job freed while another job of the same line is live
+   * - ``cp_l1_invalidation_meets_read``
+     - An invalidation reaching an L1 with a read of its line outstanding
+       (L1 rule 3)
+   * - ``cp_l1_own_access_meets_read``
+     - An own store, atomic or acquire meeting an outstanding read (L1 rule 4)
+   * - ``cp_evict_sm_out_of_credits``, ``cp_evict_sm_out_of_tokens``
+     - An allocation that creates an eviction job for a victim shared by an SM
+       whose pending invalidations wait for a link credit, or for a token
+   * - ``cp_mode_switch_jobs_live``
+     - A request on a resident line whose region mode differs from the line
+       mode while the line has invalidations outstanding
+   * - ``cp_fill_drop_epoch``, ``cp_fill_drop_store_filter``,
+       ``cp_fill_drop_in_flight``, ``cp_fill_drop_sector_valid``,
+       ``cp_fill_drop_invalidations``
+     - A victim fill dropped for each reason of the interface specification
+       (Victim fills)
+   * - ``cp_fill_keep_free_frame``, ``cp_fill_keep_resident``
+     - A victim fill kept into an invalid way, and into a resident line
+   * - ``cp_replay_older_entry``
+     - A request replayed because its line matches an older replay entry
+   * - ``cp_replay_queue_full``
+     - Every replay queue entry in use
+   * - ``cp_append_before_last_beat``
+     - A secondary miss appended in the cycle before the last R beat of its
+       MSHR
+   * - ``cp_replay_after_fill_done``
+     - A request replayed because the live MSHR of its line cannot take it
+       (closed, full or no store-data pool entry)
+   * - ``cp_rmw_forward``
+     - A read-modify-write of a sector that takes its data forwarded from the
+       write of the previous one
+   * - ``cp_fill_error_new_frame``, ``cp_fill_error_resident_dirty``
+     - A fill-done pass with an error into a new frame, and into a resident
+       line with dirty sectors
+   * - ``cp_writeback_error``
+     - A write-back answered with an error
+   * - ``cp_error_while_status_set``
+     - An error while ``ERR_STATUS`` already has a bit set
+   * - ``cp_reset_under_traffic``
+     - ``rst_ni`` asserted with AXI reads, live jobs and held responses
+       outstanding
+   * - ``cp_awatop_*``
+     - Every ``AWATOP`` code of the interface specification, and
+       AtomicCompare with an INCR (``cp_awatop_compare_low``) and a WRAP
+       (``cp_awatop_compare_high``) burst
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with Verilator's line
+coverage and the cover points, runs every test of ``dv/tests/tests.txt`` in
+both builds, and merges the data of the tests that passed per build. The unit
+testbenches are not part of the run, because the top-level suite reaches the
+target without them. Line and
+branch figures are taken over ``rtl/*.sv`` and ``rtl/common/*.sv``, one row
+per file, with every instance of a module merged. Branches are the arms of
+every ``if``, ``case`` and conditional operator. The target is 90% of lines and
+90% of branches in each build. The target fails on a figure below it, on a
+test without data that is not a known issue, on data that cannot be parsed,
+and on a point excluded as unreachable that a test reaches.
+
+Every exclusion is a row of ``dv/coverage/exclusions.txt`` with its kind and
+reason. Rows match source text, never line numbers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Excluded
+   * - ``assertion``
+     - Code between ``ifndef SYNTHESIS`` and its ``endif``, which holds the
+       assertions and the registers and functions only they read
+   * - ``elaboration``
+     - Functions that only parameter and width expressions call, so they run
+       during elaboration and never in simulation. A hit fails the target
+   * - ``tool``
+     - Points that Verilator 5.052 never counts, namely an ``if`` or ``case``
+       arm whose statement is a ``return``. A hit fails the target, because
+       it shows that the fault is gone
+   * - ``unreachable``
+     - A default arm or a branch that the named construct cannot take. A hit
+       on such a point fails the target
+   * - ``parameter``
+     - An arm that the configuration of one build cannot take
+
+The figures below come from one ``make coverage`` run of both builds, in which
+every test passed except the known issues, whose runs give no data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Large
+     - Small
+   * - Lines
+     - at least 90%
+     - 99.9% (1,350 of 1,352)
+     - 99.9% (1,350 of 1,352)
+   * - Branches
+     - at least 90%
+     - 98.9% (1,117 of 1,129)
+     - 99.1% (1,121 of 1,131)
+   * - Cover points reached
+     - every point
+     - 34 of 36
+     - 36 of 36
+   * - Points excluded (assertion, elaboration, tool)
+     - none
+     - 143, 37, 7
+     - 131, 37, 7
+
+The two lines still missed are the zero-result arm at the output of the FP32
+adder (``bxw_atomic_fadd``). The missed branches are one or two arms each in
+``bxw_data``, ``bxw_ingress_replay``, ``bxw_mem``, ``bxw_mem_atomic``,
+``bxw_mshr_system``, ``bxw_mshr_targets``, ``bxw_mshr_wb_buffer``,
+``bxw_tagpipe_decide`` and ``bxw_fifo``, and the report lists them with
+``DV_COVER_ARGS=--missed N``. ``cp_evict_sm_out_of_credits`` and
+``cp_job_done_line_live`` are reached in the small build only.
 
 Limits
 ------

@@ -158,7 +158,7 @@ void L1::store(uint64_t addr, uint32_t mask, const Sector& data, int scope, Comp
       if ((mask >> byte) & 1u) found->second.data.b[byte] = data.b[byte];
     found->second.own |= mask;
   }
-  if (settings.own_access_poisons) poison_line(line_of(addr));
+  if (settings.own_access_poisons) own_access_crossings += poison_line(line_of(addr));
   writes_outstanding_++;
   enqueue(std::move(pending));
 }
@@ -167,7 +167,7 @@ void L1::atomic(uint64_t addr, int op, int size, uint64_t operand, uint64_t comp
                 CompletionHandler done, unsigned allowed) {
   atomics++;
   drop(sector_of(addr), false);
-  if (settings.own_access_poisons) poison_line(line_of(addr));
+  if (settings.own_access_poisons) own_access_crossings += poison_line(line_of(addr));
   Pending pending;
   pending.request.kind = kReqAtomic;
   pending.request.scope = scope;
@@ -195,7 +195,10 @@ void L1::acquire() {
   for (uint64_t sector : untracked) drop(sector, true);
   if (!settings.own_access_poisons) return;
   for (auto& entry : outstanding_)
-    if (entry.second.request.kind == kReqRead) entry.second.poisoned = true;
+    if (entry.second.request.kind == kReqRead) {
+      own_access_crossings += !entry.second.poisoned;
+      entry.second.poisoned = true;
+    }
   for (auto& pending : send_queue_)
     if (pending.request.kind == kReqRead) pending.poisoned = true;
 }
@@ -219,13 +222,17 @@ void L1::drop_all() {
   for (uint64_t sector : sectors) drop(sector, true);
 }
 
-void L1::poison_line(uint64_t line) {
+int L1::poison_line(uint64_t line) {
+  int crossed = 0;
   for (auto& entry : outstanding_)
-    if (entry.second.request.kind == kReqRead && line_of(entry.second.request.addr) == line)
+    if (entry.second.request.kind == kReqRead && line_of(entry.second.request.addr) == line) {
+      crossed += !entry.second.poisoned;
       entry.second.poisoned = true;
+    }
   for (auto& pending : send_queue_)
     if (pending.request.kind == kReqRead && line_of(pending.request.addr) == line)
       pending.poisoned = true;
+  return crossed;
 }
 
 void L1::install(uint64_t sector, const Copy& copy) {
@@ -357,7 +364,7 @@ void L1::sample(Vbxw_top* top, uint64_t cycle) {
 
     // rule 3 and rule 7 apply from arrival: reads of the line in flight are used once, and no sector of the
     // line may go back as a victim fill while the invalidation waits in the buffer
-    poison_line(inv.line);
+    invalidation_crossings += poison_line(inv.line);
     for (int s = 0; s < kSectors; s++) {
       auto found = copies_.find((inv.line << 2) + static_cast<uint64_t>(s));
       if (found != copies_.end()) found->second.hint = false;

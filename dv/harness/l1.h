@@ -103,6 +103,9 @@ class L1 {
   uint64_t stale_hints_cleared = 0;
   uint64_t expired_hints = 0;
   uint64_t discarded_reads = 0;
+  // outstanding reads met by an invalidation (rule 3) and by an own store, atomic or acquire (rule 4)
+  uint64_t invalidation_crossings = 0;
+  uint64_t own_access_crossings = 0;
   bool holds_tracked(uint64_t line) const;
   uint64_t ack_cycle(uint64_t line, uint64_t after = 0) const;
   uint64_t receive_cycle(uint64_t line, uint64_t after = 0) const;
@@ -160,7 +163,7 @@ class L1 {
   void enqueue(Pending pending);
   void install(uint64_t sector, const Copy& copy);
   void drop(uint64_t sector, bool send_victim);
-  void poison_line(uint64_t line);
+  int poison_line(uint64_t line);
   void note_response(const Response& response, uint64_t cycle);
   void handle_response(const Response& response, uint64_t cycle);
   void process_invalidations(uint64_t cycle);

@@ -2,11 +2,15 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <memory>
 
 #include "Vbxw_top.h"
 #include "log.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -62,6 +66,34 @@ Tb::~Tb() {
   top->final();
   delete top;
   delete context_;
+}
+
+void Tb::write_coverage(const std::string& test) {
+#if VM_COVERAGE
+  const char* folder = std::getenv("BXW_COVERAGE_DIR");
+  if (!folder || !*folder) {
+    ERROR("coverage build run without BXW_COVERAGE_DIR");
+    return;
+  }
+  // the L1 rules are cover points of the testbench, counted by the L1 models; an insert zeroes its
+  // counter, so the counts are added after it
+  VL_COVER_INSERT(context_->coveragep(), "l1", &l1_crossings_[0], "page", "v_user/l1", "comment",
+                  "cp_l1_invalidation_meets_read");
+  VL_COVER_INSERT(context_->coveragep(), "l1", &l1_crossings_[1], "page", "v_user/l1", "comment",
+                  "cp_l1_own_access_meets_read");
+  for (auto& cache : l1) {
+    l1_crossings_[0] += cache->invalidation_crossings;
+    l1_crossings_[1] += cache->own_access_crossings;
+  }
+  std::string path = std::string(folder) + "/" + kCfg.name + "." + test + ".dat";
+  context_->coveragep()->write(path);
+  if (FILE* file = std::fopen(path.c_str(), "r"))
+    std::fclose(file);
+  else
+    ERROR("cannot write %s", path.c_str());
+#else
+  (void)test;
+#endif
 }
 
 void Tb::measure(const std::string& name, double value, const std::string& relation, double target) {

@@ -71,6 +71,8 @@ class Tb {
   uint64_t initial_state_hash = 0;
   void check_counters();
   void check_assertions();
+  // coverage builds only: the counts of a passing test go to BXW_COVERAGE_DIR
+  void write_coverage(const std::string& test);
 
   // figures are printed at the end, and only by a run whose sole errors are missed targets
   void measure(const std::string& name, double value, const std::string& relation, double target);
@@ -114,5 +116,6 @@ class Tb {
   std::multimap<uint64_t, std::function<void()>> events_;
   int missed_targets_ = 0;
   bool ar_waiting_ = false;
+  uint64_t l1_crossings_[2] = {0, 0};
   uint64_t ar_first_valid_ = 0;
 };

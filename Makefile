@@ -19,19 +19,34 @@ need = $(if $(strip $($(1))),,$(error $(1) is not defined: $(2) is missing))
 
 .PHONY: ci lint elab synth pnr gate-synth gate-test gate-xcheck mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-# the test summary is repeated last, so the closing line counts the tests
+# coverage and formal run side by side; the test summary is repeated last, so
+# the closing line counts the tests
+CI_STEPS := lint test elab coverage formal mutants
+
 ci:
 	@mkdir -p $(BUILD_DIR); failed=""; \
-	for step in lint test elab mutants; do \
+	for step in lint test elab; do \
 	  echo "== make $$step"; \
 	  $(MAKE) --no-print-directory -k $$step 2>&1 | tee $(BUILD_DIR)/ci-$$step.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || failed="$$failed $$step"; \
 	done; \
+	for step in coverage formal; do \
+	  ( $(MAKE) --no-print-directory -k $$step > $(BUILD_DIR)/ci-$$step.log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/ci-$$step.status ) & \
+	done; \
+	wait; \
+	for step in coverage formal; do \
+	  echo "== make $$step"; cat $(BUILD_DIR)/ci-$$step.log; \
+	  [ "$$(cat $(BUILD_DIR)/ci-$$step.status 2>/dev/null)" = 0 ] || failed="$$failed $$step"; \
+	done; \
+	echo "== make mutants"; \
+	$(MAKE) --no-print-directory -k mutants 2>&1 | tee $(BUILD_DIR)/ci-mutants.log; \
+	[ $${PIPESTATUS[0]} -eq 0 ] || failed="$$failed mutants"; \
 	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; fi; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD_DIR)/ci-test.log | tail -1); \
 	if [ -z "$$summary" ]; then echo "ci: the test step printed no summary"; exit 1; fi; \
 	[ -z "$$failed" ] || { echo "$$summary"; exit 1; }; \
-	echo "ci: lint test elab mutants passed"; \
+	echo "ci: $(CI_STEPS) passed"; \
 	echo "$$summary"
 
 lint: $(addprefix lint-,$(BUILDS)) regs-check

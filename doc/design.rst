@@ -127,7 +127,11 @@ full, waits in the shared queue. An entry of the shared queue waits until an
 unblock pulse (an MSHR, pool entry, write-back entry or tracker entry freed)
 or was written within four cycles of one. An entry of the hold queue waits in
 the same way for ``hold_release``, which ``bxw_binv`` pulses when it releases a
-read slot or frees an eviction job. Waiting entries leave in order within each
+read slot or frees an eviction job. A ``WaitOrder`` entry is written to the
+hold queue already released when no entry ahead of it waits, because the queue
+order alone keeps it behind the older entries of its line, and no
+``hold_release`` need come after they have left. Otherwise it waits for the
+pulse that releases the entries ahead of it. Waiting entries leave in order within each
 queue and ahead of new requests, the shared head first. New requests are not
 issued, and the hold head does not leave, while the free shared entries do not
 cover the operations in flight between issue and T3, so every operation in

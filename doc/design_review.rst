@@ -5,8 +5,8 @@ The architecture was reviewed before any RTL was written by reviewers who
 worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the performance budgets. A
 second review of the plan added the cases R16 to R21, and a review of the
-tracking and back-invalidation design as built added R22 to R27. Every case
-below held for the plan or the design in which it was found. The last column names the test or run that
+tracking and back-invalidation design as built added R22 to R27. R28 was
+found by a top-level test that hung. Every case below held for the plan or the design in which it was found. The last column names the test or run that
 covers it. A case whose fix is not complete keeps its failing test in the
 suite, listed as a known issue.
 
@@ -242,3 +242,18 @@ suite, listed as a known issue.
        pipeline unit testbench checks ``fill_live`` at T3. No test builds
        the case itself: in ``system_store_older_fill_error`` the store
        fetches the failing fill itself.
+   * - R28
+     - Reads of a line wait for order in the hold queue behind an older read
+       of the line that waits for a read slot. Reads that overflowed into the
+       shared queue while the hold queue was full move into it after its last
+       ``hold_release``, unreleased. Once the older read has left, no read
+       slot or eviction job is freed again, and the reads behind it wait
+       for a pulse that never comes. While the port heads were compared with
+       the hold queue, every SM whose head request was for the line stopped
+       too.
+     - Hang
+     - A ``WaitOrder`` entry is written to the hold queue released when no
+       entry ahead of it waits, and otherwise waits for the pulse that
+       releases those entries. An assertion checks that no unreleased head of
+       the hold queue waits for order alone.
+     - ``replay_pool_release_hang``, ``budget_throttle``

@@ -292,8 +292,9 @@ module bxw_ingress
   );
 
   bxw_ingress_replay #(
-      .Cfg  (Cfg),
-      .Depth(HoldDepth)
+      .Cfg              (Cfg),
+      .Depth            (HoldDepth),
+      .ReleaseOrderWaits(1'b1)
   ) u_hold (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

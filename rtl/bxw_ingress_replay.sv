@@ -4,6 +4,7 @@ module bxw_ingress_replay
     parameter cfg_t Cfg = CfgDefault,
     parameter int unsigned Depth = Cfg.ReplayDepth,
     parameter int unsigned UnblockWindow = 4,
+    parameter bit ReleaseOrderWaits = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input logic clk_i,
@@ -51,6 +52,7 @@ module bxw_ingress_replay
   logic                    waiting_q;
   logic                    evict_waiting_q;
   logic [ WindowWidth-1:0] window_q;
+  logic                    order_released;
   logic                    release_on_push;
 
   function automatic logic [PointerWidth-1:0] next_pointer(logic [PointerWidth-1:0] pointer);
@@ -71,7 +73,12 @@ module bxw_ingress_replay
     end
   end
 
-  assign release_on_push = unblock_i || (window_q != '0);
+  // An entry that waits only for order behind older entries of this queue is written released
+  // when no entry ahead of it waits. The pulse that released those entries has passed, and no
+  // later pulse is due once they have left.
+  assign order_released = ReleaseOrderWaits && push_op_i.replay_wait == WaitOrder &&
+                          (valid_q & ~released_q) == '0;
+  assign release_on_push = unblock_i || (window_q != '0) || order_released;
 
   // entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,6 +240,13 @@ module bxw_ingress_replay
   released_entries_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (released_q & ~valid_q) == '0)
   else $error("bxw_ingress: released flag on an empty replay entry");
+
+  if (ReleaseOrderWaits) begin : gen_order_checks
+    order_wait_not_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     valid_q[head_q] && !released_q[head_q] |-> storage[head_q].replay_wait != WaitOrder)
+    else $error("bxw_ingress: entry waiting for order alone heads the hold queue");
+  end
 
   // release flags form a prefix from the head, so only the head is checked
   released_in_order :

@@ -192,7 +192,9 @@ module bxw_ingress_replay
       since_unblock_q <= unblock_i ? 1 : since_unblock_q + 32'(since_unblock_q <= UnblockWindow);
       for (int unsigned e = 0; e < Depth; e++) begin
         if (push_i && tail_q == PointerWidth'(e)) begin
-          unblocked_q[e] <= unblock_i || since_unblock_q <= UnblockWindow;
+          unblocked_q[e] <= unblock_i || since_unblock_q <= UnblockWindow ||
+              (ReleaseOrderWaits && push_op_i.replay_wait == WaitOrder &&
+               (valid_q & ~unblocked_q) == '0);
         end else if (unblock_i) begin
           unblocked_q[e] <= 1'b1;
         end

@@ -301,6 +301,13 @@ Tests
        into their sets. Each SM's invalidations are also counted by the test
        in the window of their cycle at the port
      - Budget; Link credits
+   * - ``replay_pool_release_hang``
+     - Fifteen rounds in which a sharer holds its invalidations on two lines
+       while stores to both are held, then a burst of reads of the first line
+       and, after a gap, of the second. Every read and store must be answered
+       within 6,000 cycles of the jobs ending, no read before its job ends,
+       and every read of the second line must have waited (review case R28)
+     - Budget; Ordering
    * - ``rsp_backpressure``
      - One response port held not ready while others store to its tracked
        lines

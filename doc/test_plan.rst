@@ -140,7 +140,11 @@ Checks
    * - Atomic results: the atomics and stores of each 8-byte word are put in
        one serial order that respects acceptance order per SM and completion
        before acceptance across SMs, and every returned old value must follow
-       from it (FP32 add with the host's round to nearest even, canonical NaN)
+       from it (FP32 add with the host's round to nearest even, canonical NaN).
+       The search merges states that differ only in bytes no remaining atomic
+       reads, and never skips a store because its bytes match the current
+       value. It gives up after 40,000,000 search nodes, and a search that
+       gives up counts as a failure
      - Atomic operations; Requests that meet (atomics from many SMs)
    * - Final memory image: after draining, every written line is evicted by
        conflicting reads until a round writes nothing back, and each byte of
@@ -619,6 +623,23 @@ Tests
        ``hunt_hot_set``
      - Requests that meet (atomics from many SMs, store racing atomics);
        System-scope stores; System-scope atomics
+   * - ``atomic_order_checker``
+     - The reference model is given made-up histories of one 8-byte word and
+       must accept the legal ones and report the others: a partial store that
+       rewrites a byte after an overlapping atomic changed it, the same with
+       the store ordered first by its own SM or by its acknowledge, an FP32
+       add of zero on negative zero, a subnormal sum, the sum of opposite
+       infinities, and a 32-bit add on the upper half inside a 64-bit add
+     - Atomic operations; Ordering
+   * - ``atomic_order_rewrite_byte``
+     - For 40 rounds, eight SMs send with random gaps to one 8-byte word a
+       store of byte 3, a 32-bit add that changes it, a store of the same
+       byte value (at GPU or system scope), a 32-bit add (at GPU or system
+       scope), an FP32 add of zero and a CAS on the upper half, a 64-bit add
+       and a store of negative zero to the upper half. At least a quarter of
+       the rounds must have the add and the second store overlap
+     - Atomic operations; Requests that meet (store racing atomics);
+       System-scope atomics
    * - ``hunt_axi_errors_load``
      - Random traffic of every kind over 4 sets while the memory fails a
        fill (SLVERR or DECERR) every 40 to 160 cycles and up to 6 writes.

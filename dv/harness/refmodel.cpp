@@ -247,7 +247,7 @@ class Serializer {
   const std::vector<int>& order() const { return order_; }
 
  private:
-  static constexpr uint64_t kNodeLimit = 2000000;
+  static constexpr uint64_t kNodeLimit = 40000000;
 
   struct StateHash {
     size_t operator()(const std::pair<uint64_t, uint64_t>& state) const {
@@ -268,6 +268,13 @@ class Serializer {
     return value;
   }
 
+  static uint64_t byte_lanes(uint8_t byte_mask) {
+    uint64_t lanes = 0;
+    for (int b = 0; b < 8; b++)
+      if ((byte_mask >> b) & 1u) lanes |= uint64_t{0xff} << (8 * b);
+    return lanes;
+  }
+
   bool ready(size_t i, uint64_t earliest_ack) const {
     if (steps_[i].accept > earliest_ack) return false;
     return previous_[i] < 0 || placed_[previous_[i]];
@@ -276,49 +283,54 @@ class Serializer {
   bool search(uint64_t value, size_t depth, uint64_t placed_hash) {
     if (depth == steps_.size()) return true;
     if (++nodes_ > kNodeLimit) return false;
-    if (!seen_.insert({placed_hash, value}).second) return false;
     uint64_t earliest_ack = kNever;
-    for (size_t j = 0; j < steps_.size(); j++)
-      if (!placed_[j]) earliest_ack = std::min(earliest_ack, steps_[j].ack);
+    uint64_t live = 0;
+    for (size_t j = 0; j < steps_.size(); j++) {
+      if (placed_[j]) continue;
+      earliest_ack = std::min(earliest_ack, steps_[j].ack);
+      if (steps_[j].atomic) live |= size_mask(steps_[j].size) << (8 * steps_[j].offset);
+    }
 
-    // a ready step that leaves the value as it is can go first in any order that works, so it is not branched on
+    // bytes that no atomic still to be placed reads cannot change any outcome, so states that differ
+    // only there are one state
+    if (!seen_.insert({placed_hash, value & live}).second) return false;
+
+    // a ready atomic that leaves the value as it is, or a ready store of bytes that nothing reads any
+    // more, can go first in any order that works, so it is not branched on. Any other store must be
+    // branched on even when its bytes match, because a later step may change them and need it again.
     for (size_t i = 0; i < steps_.size(); i++) {
-      if (placed_[i] || !ready(i, earliest_ack) || apply(steps_[i], value) != value) continue;
+      if (placed_[i] || !ready(i, earliest_ack)) continue;
+      bool dead_store = !steps_[i].atomic && !(byte_lanes(steps_[i].byte_mask) & live);
+      if (!dead_store && (!steps_[i].atomic || apply(steps_[i], value) != value)) continue;
       if (steps_[i].atomic && ((value >> (8 * steps_[i].offset)) & size_mask(steps_[i].size)) != steps_[i].observed)
         continue;
+      uint64_t next = apply(steps_[i], value);
       placed_[i] = 1;
       order_.push_back(static_cast<int>(i));
-      values_.push_back(value);
-      if (search(value, depth + 1, placed_hash ^ steps_[i].key)) return true;
+      values_.push_back(next);
+      if (search(next, depth + 1, placed_hash ^ steps_[i].key)) return true;
       placed_[i] = 0;
       order_.pop_back();
       values_.pop_back();
       return false;
     }
 
-    for (size_t i = 0; i < steps_.size(); i++) {
-      if (placed_[i] || !ready(i, earliest_ack)) continue;
-      const Step& step = steps_[i];
-      uint64_t next = value;
-      if (step.atomic) {
-        uint64_t lane_mask = size_mask(step.size);
-        uint64_t current = (value >> (8 * step.offset)) & lane_mask;
-        if (current != step.observed) continue;
-        uint64_t result = RefModel::apply_atomic(step.op, step.size, current, step.operand, step.compare);
-        next = (value & ~(lane_mask << (8 * step.offset))) | (result << (8 * step.offset));
-      } else {
-        for (int b = 0; b < 8; b++)
-          if ((step.byte_mask >> b) & 1u)
-            next = (next & ~(uint64_t{0xff} << (8 * b))) | (uint64_t{step.values[b]} << (8 * b));
+    // matching atomics before stores
+    for (int pass = 0; pass < 2; pass++) {
+      for (size_t i = 0; i < steps_.size(); i++) {
+        const Step& step = steps_[i];
+        if (placed_[i] || step.atomic != (pass == 0) || !ready(i, earliest_ack)) continue;
+        if (step.atomic && ((value >> (8 * step.offset)) & size_mask(step.size)) != step.observed) continue;
+        uint64_t next = apply(step, value);
+        placed_[i] = 1;
+        order_.push_back(static_cast<int>(i));
+        values_.push_back(next);
+        if (search(next, depth + 1, placed_hash ^ step.key)) return true;
+        placed_[i] = 0;
+        order_.pop_back();
+        values_.pop_back();
+        if (nodes_ > kNodeLimit) return false;
       }
-      placed_[i] = 1;
-      order_.push_back(static_cast<int>(i));
-      values_.push_back(next);
-      if (search(next, depth + 1, placed_hash ^ step.key)) return true;
-      placed_[i] = 0;
-      order_.pop_back();
-      values_.pop_back();
-      if (nodes_ > kNodeLimit) return false;
     }
     return false;
   }

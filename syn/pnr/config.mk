@@ -42,6 +42,13 @@ ifeq ($(UNIT),data)
 export HOLD_SLACK_MARGIN = 50
 endif
 
+# The tag pipeline has more than 5,000 ports, mostly the replay entry lines it
+# compares, which do not fit on the perimeter of a die at the default
+# utilization.
+ifeq ($(UNIT),tagpipe)
+export CORE_UTILIZATION = 35
+endif
+
 # hold repair without the stock buffer limit
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold_repair.tcl
 

@@ -35,8 +35,9 @@ suite, listed as a known issue.
        register, T2 holds one cycle after a retag of its set, and the freeze
        comes from registered almost-full flags.
      - ``make synth`` on the large build: the T2 result registers have no
-       T3 decision among their sources (the worst path before buffering, at
-       -94.7 ps, is the region monitor's degree count inside T2)
+       T3 decision among their sources. The region monitor keeps a sharing
+       degree per entry, so T2 only selects it, and the release run meets
+       the clock by 15.1 ps before buffering
    * - R3
      - Two reads and a store wait on one absent sector in an exclusive region.
        The first replayed read drops the clean sector and the others bounce,

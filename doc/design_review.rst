@@ -257,4 +257,7 @@ suite, listed as a known issue.
        entry ahead of it waits, and otherwise waits for the pulse that
        releases those entries. An assertion checks that no unreleased head of
        the hold queue waits for order alone.
-     - ``replay_pool_release_hang``, ``budget_throttle``
+     - ``replay_pool_release_hang``, ``one_line_hold_order`` (reads beyond
+       the read slots of a held line, then a system-scope atomic, a read and
+       four stores of the line behind them), ``budget_throttle``, and
+       ``hunt_one_line`` over seeds 4001 to 4060 in both builds

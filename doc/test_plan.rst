@@ -312,6 +312,13 @@ Tests
        within 6,000 cycles of the jobs ending, no read before its job ends,
        and every read of the second line must have waited (review case R28)
      - Budget; Ordering
+   * - ``one_line_hold_order``
+     - During a held store job, reads of the line outnumber the read slots,
+       then a system-scope atomic, a read and four stores of the line queue
+       behind them. The test checks that the case was reached before the
+       acknowledge, that every request completes within 4,000 cycles of it,
+       and the values through the reference model (review case R28)
+     - Budget; Ordering
    * - ``rsp_backpressure``
      - One response port held not ready while others store to its tracked
        lines

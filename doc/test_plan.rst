@@ -956,6 +956,12 @@ sby stops while it writes the trace of the counterexample. The target fails
 either way, and the trace can be had from the same harness with the smtbmc
 engine in bmc mode.
 
+The proof ``ingress_replay`` checks the queue as the shared queue uses it.
+The hold queue adds one rule (``ReleaseOrderWaits``: an entry that waits for
+order alone is written released when nothing ahead of it waits), which the
+proof does not cover. Simulation checks it with ``head_release_rule`` and
+``order_wait_not_first``.
+
 The proof ``binv_jobs`` depends on one latency of ``bxw_binv``. A freed job
 index returns to the offer five cycles after its free, which is the
 quarantine of four cycles and the offer register, so the proof must follow a

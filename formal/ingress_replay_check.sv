@@ -11,8 +11,9 @@ module ingress_replay_check
     input logic push_i,
     input op_t push_op_i,
     input logic unblock_i,
+    input logic fill_end_i,
     input logic fill_error_i,
-    input logic [LineAddrWidth-1:0] fill_error_line_i,
+    input logic [LineAddrWidth-1:0] fill_end_line_i,
     input logic pop_i
 );
 
@@ -38,8 +39,9 @@ module ingress_replay_check
       .push_i           (push_i),
       .push_op_i        (push_op_i),
       .unblock_i        (unblock_i),
+      .fill_end_i       (fill_end_i),
       .fill_error_i     (fill_error_i),
-      .fill_error_line_i(fill_error_line_i),
+      .fill_end_line_i  (fill_end_line_i),
       .head_valid_o     (head_valid),
       .head_op_o        (head_op),
       .pop_i            (pop_i),
@@ -127,6 +129,10 @@ module ingress_replay_check
   assume property (@(posedge clk_i) disable iff (!rst_ni) !pop_i || head_valid);
 
   // T3 holds the failed fill-done pass, so it pushes nothing in that cycle
+  // the tag pipeline flags an error only on the pass that ends the fill
+  a_error_with_end :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !fill_error_i || fill_end_i);
+
   a_fill_error_alone :
   assume property (@(posedge clk_i) disable iff (!rst_ni) !(push_i && fill_error_i));
 

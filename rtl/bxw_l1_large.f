@@ -1,0 +1,1 @@
+-F bxw_l1_common.f

@@ -1,0 +1,2 @@
++define+BXW_SMALL
+-F bxw_l1_common.f

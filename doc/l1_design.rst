@@ -288,4 +288,7 @@ small one. Each list below is the unit's port list after the clock and reset.
 
 The top holds the reset synchronizer (``bxw_reset_sync``) and the wiring. The
 file lists are ``rtl/bxw_l1_large.f`` and ``rtl/bxw_l1_small.f`` (the small
-one defines ``BXW_SMALL``), and both include ``rtl/bxw_l1_common.f``.
+one defines ``BXW_SMALL``). Both include ``rtl/bxw_l1_common.f``, which lists
+the shared wrappers and then ``rtl/bxw_l1_units.f``, the L1's own files, so
+that a bench holding slices and L1s can take the slice's list and the L1's
+units.

@@ -4,12 +4,4 @@ common/bxw_fifo.sv
 common/bxw_rr_arb.sv
 common/bxw_ram_1rw.sv
 common/bxw_ram_1r1w.sv
-l1/bxw_l1_pkg.sv
-l1/bxw_l1_state.sv
-l1/bxw_l1_miss.sv
-l1/bxw_l1_data.sv
-l1/bxw_l1_port.sv
-l1/bxw_l1_resp.sv
-l1/bxw_l1_intake.sv
-l1/bxw_l1_pipe.sv
-l1/bxw_l1_top.sv
+-F bxw_l1_units.f

@@ -43,7 +43,7 @@ module bxw_l1_state
     return frame;
   endfunction
 
-  // a hint survives an advance only when it carries the new epoch or the one before
+  // a hint older than the epoch before the new one leaves its sector untracked
   function automatic frame_state_t expire_hints(frame_state_t frame,
                                                 logic [HintEpochWidth-1:0] epoch);
     logic [HintEpochWidth-1:0] previous;
@@ -51,7 +51,8 @@ module bxw_l1_state
     for (int unsigned sector = 0; sector < Sectors; sector++) begin
       if (frame.sectors[sector].state == SectorHinted &&
           frame.sectors[sector].epoch != epoch && frame.sectors[sector].epoch != previous) begin
-        frame.sectors[sector] = '0;
+        frame.sectors[sector].state = SectorUntracked;
+        frame.sectors[sector].epoch = '0;
       end
     end
     return frame;
@@ -141,7 +142,8 @@ module bxw_l1_state
   // set fields beyond the build stay zero
   set_fields_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!alloc_i.valid || 32'(alloc_i.set) < Cfg.Sets) && (!install_i.valid || 32'(install_i.set) < Cfg.Sets) &&
+    32'(read_set_i) < Cfg.Sets && (!alloc_i.valid || 32'(alloc_i.set) < Cfg.Sets) &&
+      (!install_i.valid || 32'(install_i.set) < Cfg.Sets) &&
       (!drop_i.valid || 32'(drop_i.set) < Cfg.Sets))
   else $error("bxw_l1_state: set index beyond the build");
 

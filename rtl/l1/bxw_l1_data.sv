@@ -230,7 +230,7 @@ module bxw_l1_data
 
     assign index = held_q ? held_index_q : pick;
     assign offer_index[port] = index;
-    assign vf_valid_o[port] = held_q || |waiting;
+    assign vf_valid_o[port] = |waiting;
 
     assign offer.kind = ReqVictimFill;
     assign offer.scope = ScopeGpu;

@@ -79,6 +79,7 @@ module bxw_l1_intake
 
   logic                         fence_pending_q;
   logic                         store_taken_q;
+  logic                         starve_hold_q;
   logic                         outstanding_zero_q;
 
   logic   [ MissCountWidth-1:0] miss_count_q;
@@ -154,7 +155,8 @@ module bxw_l1_intake
   assign need_miss = !head.bad && head_load;
   assign need_store = !head.bad && (head_store || head_atomic);
   assign need_slot = !head.bad && head_counted;
-  assign fence_waits = head_fence && (head.scope != ScopeCta);
+  // every fence but a cta-scope acquire waits for the earlier responses
+  assign fence_waits = head_fence && !(head.kind == L1Acquire && head.scope == ScopeCta);
 
   always_comb begin
     slot_available = 1'b0;
@@ -173,7 +175,7 @@ module bxw_l1_intake
   // holds
   // A load or store right behind a store would read a bank at p2 in the cycle
   // that the store writes it at p3.
-  assign held = fence_pending_q || fill_starved_i ||
+  assign held = fence_pending_q || starve_hold_q ||
                 (store_taken_q && (head_load || head_store)) ||
                 (fence_waits && !outstanding_zero_q);
 
@@ -183,13 +185,14 @@ module bxw_l1_intake
   assign counted_take_o = take && head_counted;
 
   // fence sequencing
-  // The outstanding count is read one cycle late to keep the take out of its
-  // own path. It only rises with a counted take, which cannot happen while the
-  // fence is the head.
+  // The outstanding count and the starved-fill pulse are used one cycle late,
+  // so that op_valid_o comes from flops only. The count only rises with a
+  // counted take, which cannot happen while the fence is the head.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_pending_q    <= 1'b0;
       store_taken_q      <= 1'b0;
+      starve_hold_q      <= 1'b0;
       outstanding_zero_q <= 1'b0;
     end else begin
       if (take && head_fence) begin
@@ -198,6 +201,7 @@ module bxw_l1_intake
         fence_pending_q <= 1'b0;
       end
       store_taken_q      <= take && head_store;
+      starve_hold_q      <= fill_starved_i;
       outstanding_zero_q <= outstanding_zero_i;
     end
   end
@@ -280,7 +284,7 @@ module bxw_l1_intake
 
   // a starved fill may withdraw the operation for a cycle, never change it
   op_held_until_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_stalled |=> op_valid_o || fill_starved_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_stalled |=> op_valid_o || starve_hold_q)
   else $error("bxw_l1_intake: operation withdrawn before it was taken");
 
   op_stable_until_taken :

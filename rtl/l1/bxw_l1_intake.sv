@@ -49,17 +49,18 @@ module bxw_l1_intake
     $error("bxw_l1_intake: SlicePorts must be between 1 and %0d", MaxSlicePorts);
   end
 
-  logic                         active_q;
 
   l1_op_t                       incoming;
   logic                         atomic_misaligned;
   logic                         undefined_kind;
   logic                         skid_push;
-  logic                         skid_full;
   logic                         skid_empty;
-  // the ready uses the full flag only
-  // verilator lint_off UNUSEDSIGNAL
   logic   [ SkidCountWidth-1:0] skid_count;
+  logic   [ SkidCountWidth-1:0] skid_count_next;
+  logic                         ready_q;
+  // the ready uses the count only
+  // verilator lint_off UNUSEDSIGNAL
+  logic                         skid_full;
   logic                         skid_almost_full;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -92,15 +93,6 @@ module bxw_l1_intake
   logic   [ SlotCountWidth-1:0] slot_count_next    [Cfg.SlicePorts];
   logic                         slot_available;
 
-  // requests accepted only once out of reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   // request checks
   always_comb begin
     if (sm_req_i.amo_size == AmoSize64) begin
@@ -124,10 +116,21 @@ module bxw_l1_intake
   end
 
   // skid buffer
-  // The ready comes from the registered count, so it never depends on the
-  // valid of the same cycle, and two entries keep one request per cycle.
-  assign sm_req_ready_o = active_q && !skid_full;
-  assign skid_push      = sm_req_valid_i && sm_req_ready_o;
+  // The ready is a flop set from the count after this cycle's push and pop,
+  // so it stays low in reset and never depends on the request of the same
+  // cycle. Two entries keep one request per cycle.
+  assign skid_push       = sm_req_valid_i && sm_req_ready_o;
+  assign skid_count_next = skid_count + SkidCountWidth'(skid_push) - SkidCountWidth'(take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= (32'(skid_count_next) < SkidDepth);
+    end
+  end
+
+  assign sm_req_ready_o = ready_q;
 
   bxw_fifo #(
       .T    (l1_op_t),
@@ -275,6 +278,10 @@ module bxw_l1_intake
 
 `ifndef SYNTHESIS
   logic op_stalled;
+
+  skid_never_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sm_req_ready_o |-> !skid_full)
+  else $error("bxw_l1_intake: request ready with a full skid buffer");
 
   assign op_stalled = op_valid_o && !op_take_i;
 

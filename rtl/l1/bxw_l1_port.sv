@@ -70,7 +70,6 @@ module bxw_l1_port
     rsp_t       rsp;
   } held_rsp_t;
 
-  logic                            active_q;
 
   logic                            queue_full;
   logic                            queue_empty;
@@ -89,12 +88,15 @@ module bxw_l1_port
 
   held_rsp_t                       rsp_incoming;
   held_rsp_t                       rsp_head;
-  logic                            rsp_full;
   logic                            rsp_empty;
   logic                            rsp_push;
   logic                            rsp_pop;
-  // verilator lint_off UNUSEDSIGNAL
   logic      [ SkidCountWidth-1:0] rsp_count;
+  logic      [ SkidCountWidth-1:0] rsp_count_next;
+  logic                            rsp_ready_q;
+  // the ready uses the count only
+  // verilator lint_off UNUSEDSIGNAL
+  logic                            rsp_full;
   logic                            rsp_almost_full;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -120,15 +122,6 @@ module bxw_l1_port
     end
     return pointer + 1'b1;
   endfunction
-
-  // responses accepted only once out of reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
 
   // request queue
   bxw_fifo #(
@@ -182,14 +175,25 @@ module bxw_l1_port
   end
 
   // response skid buffer
-  // The ready comes from the registered count and never from a slice output.
+  // The ready is a flop set from the count after this cycle's push and pop,
+  // so it stays low in reset and never depends on a slice output.
   always_comb begin
     rsp_incoming.tag_class = tag_class(Cfg, rsp_i.tag);
     rsp_incoming.rsp       = rsp_i;
   end
 
-  assign rsp_ready_o = active_q && !rsp_full;
-  assign rsp_push    = rsp_valid_i && rsp_ready_o;
+  assign rsp_push       = rsp_valid_i && rsp_ready_o;
+  assign rsp_count_next = rsp_count + SkidCountWidth'(rsp_push) - SkidCountWidth'(rsp_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ready_q <= 1'b0;
+    end else begin
+      rsp_ready_q <= (32'(rsp_count_next) < SkidDepth);
+    end
+  end
+
+  assign rsp_ready_o = rsp_ready_q;
 
   bxw_fifo #(
       .T    (held_rsp_t),
@@ -343,6 +347,10 @@ module bxw_l1_port
     rsp_stalled_bits_q    <= RspWidth'(rsp_head.rsp);
     head_stalled_bits_q   <= InvWidth'(inv_head_o);
   end
+
+  response_skid_never_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ready_o |-> !rsp_full)
+  else $error("bxw_l1_port: response ready with a full skid buffer");
 
   // request queue
   queue_never_full_at_push :

@@ -16,6 +16,7 @@ module tb_l1_miss;
   localparam int unsigned DrainLimit = 4000;
   // an entry that has its fill and is not complete after this long is stuck
   localparam int unsigned StuckLimit = 2500;
+  localparam int unsigned DirectedChecks = 15;
 
   logic clk;
   logic rst_n;
@@ -130,6 +131,17 @@ module tb_l1_miss;
   bit                                answer_held;
   answer_t                           answer_before;
   bit                                traffic_on;
+  bit                                directed_on;
+  bit                                forced_load;
+  bit                                forced_mark;
+  bit                                forced_grant;
+  bit                                forced_ready;
+  bit                                forced_fill_valid;
+  logic         [ LineAddrWidth-1:0] forced_line;
+  logic         [SectorIdxWidth-1:0] forced_sector;
+  logic         [   ReqTagWidth-1:0] forced_tag;
+  rsp_t                              forced_fill;
+  int                                directed_checks;
   bit                                fill_taken           [   Ports];
   int                                grant_percent;
   bit                                long_fills;
@@ -285,11 +297,16 @@ module tb_l1_miss;
         alloc.sector  = p2_sector;
         alloc.set     = set_for(p2_line);
         alloc.way     = MaxL1WayWidth'($urandom_range(Ways - 1));
-        alloc.install = $urandom_range(99) < 85;
-        alloc.marked  = $urandom_range(99) < 4;
+        alloc.install = directed_on || $urandom_range(99) < 85;
+        alloc.marked  = !directed_on && $urandom_range(99) < 4;
         alloc.slice   = slice_of(Cfg, p2_line);
         alloc.tag     = p2_tag;
       end
+    end
+
+    if (directed_on) begin
+      drive_directed();
+      return;
     end
 
     // p1: a load with a reservation and a free tag, or a mark
@@ -380,6 +397,41 @@ module tb_l1_miss;
     // the data unit grants a fill in a free bank cycle, seen after the outputs settle
     #1;
     fill_grant = fill_write.valid && $urandom_range(99) < grant_percent;
+  endtask
+
+  // inputs of a directed check, each load, mark and fill for one cycle
+  task automatic drive_directed();
+    p1_load         = forced_load;
+    lookup.line     = forced_line;
+    lookup.sector   = forced_sector;
+    lookup.set      = set_for(forced_line);
+    mark_line_valid = forced_mark;
+    mark_line       = forced_line;
+    if (forced_load) begin
+      p1_line               = forced_line;
+      p1_sector             = forced_sector;
+      p1_tag                = forced_tag;
+      tag_busy[forced_tag]  = 1'b1;
+      tag_entry[forced_tag] = -1;
+      credits--;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      if (fill_taken[p]) fill_valid[p] = 1'b0;
+      fill_taken[p] = 1'b0;
+    end
+    if (forced_fill_valid) begin
+      int e;
+      e                             = int'(forced_fill.tag);
+      fill_valid[slice_of_entry[e]] = 1'b1;
+      fill[slice_of_entry[e]]       = forced_fill;
+      sent[e]                       = 1'b1;
+    end
+    forced_load       = 1'b0;
+    forced_mark       = 1'b0;
+    forced_fill_valid = 1'b0;
+    answer_ready      = forced_ready;
+    #1;
+    fill_grant = fill_write.valid && forced_grant;
   endtask
 
   // outputs of one cycle against the reference, then the reference steps
@@ -704,10 +756,138 @@ module tb_l1_miss;
     endcase
   endtask
 
+  task automatic expect_true(bit condition, string what);
+    directed_checks++;
+    if (!condition) fail($sformatf("directed: %s", what));
+  endtask
+
+  task automatic directed_load(logic [LineAddrWidth-1:0] line, int sector, int tag);
+    forced_line   = line;
+    forced_sector = SectorIdxWidth'(sector);
+    forced_tag    = ReqTagWidth'(tag);
+    forced_load   = 1'b1;
+  endtask
+
+  task automatic directed_fill(int e, status_e status, bit tracked);
+    forced_fill.kind    = RspReadData;
+    forced_fill.status  = status;
+    forced_fill.tag     = miss_tag(Cfg, e);
+    forced_fill.tracked = tracked;
+    forced_fill.hint    = 1'b0;
+    forced_fill.epoch   = '0;
+    forced_fill.data    = random_sector();
+    forced_fill_valid   = 1'b1;
+  endtask
+
+  // an invalidation in the cycle that the fill's bank write is granted wins
+  task automatic directed_mark_meets_write();
+    logic [LineAddrWidth-1:0] line;
+    int e;
+    line = LineAddrWidth'(41'h0_0bad_c0de);
+    forced_grant = 1'b0;
+    forced_ready = 1'b0;
+    directed_load(line, 0, 10);
+    repeat (2) step();
+    e = tag_entry[10];
+    expect_true(e >= 0 && phase[e] == EntryLive, "load 10 allocated an entry");
+    directed_fill(e, StatusOk, 1'b1);
+    step();
+    expect_true(arrived[e], "fill of load 10 taken");
+    step();
+    expect_true(fill_write.valid && !install.valid, "write requested and not granted");
+    forced_grant = 1'b1;
+    forced_line  = line;
+    forced_mark  = 1'b1;
+    step();
+    expect_true(!fill_write.valid && !install.valid,
+                "no write and no install in the cycle of the mark");
+    forced_ready = 1'b1;
+    repeat (6) step();
+    expect_true(!installed[e] && answered[e] == 1 && !tag_busy[10],
+                "load answered, nothing installed");
+    expect_true(free_pulses == 1, "entry freed");
+  endtask
+
+  // a load looked up in the arrival cycle merges; the next one allocates and stops the older install
+  task automatic directed_merge_at_arrival();
+    logic [LineAddrWidth-1:0] line;
+    int first;
+    int second;
+    line = LineAddrWidth'(41'h0_0000_7ab1);
+    forced_grant = 1'b0;
+    forced_ready = 1'b1;
+    directed_load(line, 1, 20);
+    repeat (2) step();
+    first = tag_entry[20];
+    directed_fill(first, StatusOk, 1'b0);
+    directed_load(line, 1, 21);
+    step();
+    expect_true(arrived[first] && merge_found && int'(merge_index_out) == first,
+                "load 21 found the entry in its fill's arrival cycle");
+    directed_load(line, 1, 22);
+    step();
+    expect_true(!merge_found, "load 22 finds no entry after the arrival");
+    step();
+    second = tag_entry[22];
+    expect_true(second >= 0 && second != first && marked[first],
+                "load 22 allocated and marked the older entry");
+    forced_grant = 1'b1;
+    repeat (6) step();
+    expect_true(!tag_busy[20] && !tag_busy[21] && !installed[first],
+                "loads 20 and 21 answered, no install");
+    directed_fill(second, StatusOk, 1'b1);
+    repeat (8) step();
+    expect_true(installed[second] && !tag_busy[22], "newer fill installed and answered");
+  endtask
+
+  // a mark in the allocation cycle, and an error response
+  task automatic directed_marked_and_error();
+    logic [LineAddrWidth-1:0] line;
+    int first;
+    int second;
+    line = LineAddrWidth'(41'h0_0001_5e5e);
+    forced_grant = 1'b1;
+    forced_ready = 1'b1;
+    directed_load(line, 2, 30);
+    step();
+    forced_line = line;
+    forced_mark = 1'b1;
+    step();
+    first = tag_entry[30];
+    expect_true(first >= 0 && marked[first], "entry marked in its allocation cycle");
+    directed_fill(first, StatusOk, 1'b1);
+    repeat (6) step();
+    expect_true(!installed[first] && !tag_busy[30], "marked entry answered without install");
+    directed_load(line, 3, 31);
+    repeat (2) step();
+    second = tag_entry[31];
+    directed_fill(second, StatusBusError, 1'b0);
+    repeat (6) step();
+    expect_true(!installed[second] && !tag_busy[31], "error response answered without install");
+  endtask
+
+  task automatic run_directed();
+    apply_reset();
+    rst_n             = 1'b1;
+    directed_on       = 1'b1;
+    traffic_on        = 1'b0;
+    forced_load       = 1'b0;
+    forced_mark       = 1'b0;
+    forced_fill_valid = 1'b0;
+    directed_mark_meets_write();
+    directed_merge_at_arrival();
+    directed_marked_and_error();
+    repeat (4) step();
+    expect_true(open_count() == 0 && free_pulses == complete_count(), "every directed entry freed");
+    directed_on = 1'b0;
+  endtask
+
   initial begin
     int stall;
-    cycle  = 0;
+    cycle = 0;
     errors = 0;
+    directed_on = 1'b0;
+    directed_checks = 0;
     for (int p = 0; p < Ports; p++) epoch[p] = EpochWidth'(1000 + 37 * p);
     idle_inputs();
     reset_model();
@@ -752,6 +932,11 @@ module tb_l1_miss;
       end
     end
 
+    run_directed();
+    if (directed_checks != DirectedChecks) begin
+      fail($sformatf("%0d of %0d directed checks ran", directed_checks, DirectedChecks));
+    end
+
     $display("tb_l1_miss: allocs %0d merges %0d fills %0d answers %0d installs %0d frees %0d",
              allocs, merges, fills, answers, installs, frees);
     $display(
@@ -779,7 +964,7 @@ module tb_l1_miss;
         answers_held == 0 || fills_held == 0 || cycles_all_used == 0) begin
       fail("corner cases not reached");
     end
-    $display("tb_l1_miss: errors %0d", errors);
+    $display("tb_l1_miss: directed checks %0d errors %0d", directed_checks, errors);
     if (errors != 0) $fatal(1, "tb_l1_miss failed");
     $display("tb_l1_miss passed");
     $finish;

@@ -3,12 +3,16 @@ SHELL := bash
 
 -include tools/tools.mk
 -include tools/pnr.mk
+-include dv/l1/l1.mk
+-include dv/system/system.mk
 -include dv/dv.mk
 -include model/model.mk
 -include formal/formal.mk
 
-BUILDS := large small
+BUILDS := large small l1_large l1_small
 TOP := bxw_top
+TOP_l1_large := bxw_l1_top
+TOP_l1_small := bxw_l1_top
 BUILD_DIR := build
 LINT_WAIVERS := dv/lint/verilator.vlt
 SLANG_OPTIONS := dv/lint/slang.args
@@ -61,14 +65,14 @@ regs-check:
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(call need,VERILATOR,tools/tools.mk)
 	$(call need,SLANG,tools/tools.mk)
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -F rtl/bxw_$*.f
-	$(SLANG) -f $(SLANG_OPTIONS) --top $(TOP) -F rtl/bxw_$*.f
+	$(VERILATOR) --lint-only -Wall --top-module $(or $(TOP_$*),$(TOP)) $(LINT_WAIVERS) -F rtl/bxw_$*.f
+	$(SLANG) -f $(SLANG_OPTIONS) --top $(or $(TOP_$*),$(TOP)) -F rtl/bxw_$*.f
 
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call need,ELAB_CHECK,tools/tools.mk)
-	$(ELAB_CHECK) $* rtl/bxw_$*.f $(BUILD_DIR)/elab/$*
+	$(ELAB_CHECK) --top $(or $(TOP_$*),$(TOP)) $* rtl/bxw_$*.f $(BUILD_DIR)/elab/$*
 
 synth:
 	$(call need,SYNTH_RUN,tools/tools.mk)

@@ -63,11 +63,21 @@ dv-binaries: $(DV_LARGE_BIN) $(DV_SMALL_BIN)
 DV_RUNNER = python3 dv/run_tests.py --known $(DV_KNOWN) --jobs $(DV_JOBS) --logs $(DV_LOGS) \
   --units $(DV_UNITS) --unit-command "$(DV_UNIT_COMMAND)" $(DV_RUN_ARGS)
 
+# the sm l1's own suite and the system suite run in the same call as the slice's
+DV_SUITES = --suite $(L1_TESTS) l1_large=$(L1_LARGE_BIN) l1_small=$(L1_SMALL_BIN) \
+  --suite $(SYSTEM_TESTS) system=$(SYSTEM_BIN) --known $(L1_KNOWN) --known $(SYSTEM_KNOWN)
+
+.PHONY: dv-suite-binaries
+dv-suite-binaries: $(L1_LARGE_BIN) $(L1_SMALL_BIN) $(SYSTEM_BIN)
+
 # the runner reports a build that failed as failed tests
 test:
-	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j2 DV_JOBS=$$(( $(DV_JOBS) / 2 + 1 )) dv-binaries || true
+	$(call need,L1_TESTS,dv/l1/l1.mk)
+	$(call need,SYSTEM_TESTS,dv/system/system.mk)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j2 DV_JOBS=$$(( $(DV_JOBS) / 2 + 1 )) \
+	  dv-binaries dv-suite-binaries || true
 	@$(DV_RUNNER) --tests $(DV_TESTS) --build large=$(DV_LARGE_BIN) --build small=$(DV_SMALL_BIN) \
-	  $(addprefix --unit-build ,$(DV_UNIT_BUILDS))
+	  $(DV_SUITES) $(addprefix --unit-build ,$(DV_UNIT_BUILDS))
 
 test-large:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory $(DV_LARGE_BIN) || true

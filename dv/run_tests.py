@@ -197,8 +197,10 @@ def run_unit(build, unit, command_template, logs):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests")
-    parser.add_argument("--known", required=True)
+    parser.add_argument("--known", required=True, action="append")
     parser.add_argument("--build", action="append", default=[], help="NAME=BINARY")
+    parser.add_argument("--suite", action="append", default=[], nargs="+", metavar="TESTS NAME=BINARY",
+                        help="another test list and the builds that run it")
     parser.add_argument("--units", help="list of unit benches")
     parser.add_argument("--unit-build", action="append", default=[], help="build whose unit benches run")
     parser.add_argument("--unit-command", default="", help="simulator command with {defines} {sources} {top} {seed}")
@@ -208,28 +210,36 @@ def main():
     parser.add_argument("--first-error", action="store_true", help="stop a top-level test at its first error")
     args = parser.parse_args()
 
-    tests = read_tests(args.tests) if args.tests else []
+    # each suite is a test list with the builds that run it; the first comes from --tests and --build
+    suites = []
+    if args.tests:
+        suites.append((read_tests(args.tests), args.build))
+    for entry in args.suite:
+        suites.append((read_tests(entry[0]), entry[1:]))
     units = read_units(args.units) if args.units else []
-    known = read_known(args.known)
-    names = {test[0] for test in tests} | {unit["name"] for unit in units}
+    known = {}
+    for path in args.known:
+        known.update(read_known(path))
+    names = {test[0] for tests, _ in suites for test in tests} | {unit["name"] for unit in units}
     if args.only:
-        tests = [test for test in tests if re.search(args.only, test[0])]
+        suites = [([test for test in tests if re.search(args.only, test[0])], builds) for tests, builds in suites]
         units = [unit for unit in units if re.search(args.only, unit["name"])]
     os.makedirs(args.logs, exist_ok=True)
 
     results = []
     jobs = []
     build_failed = False
-    for entry in args.build:
-        build, _, binary = entry.partition("=")
-        if not os.access(binary, os.X_OK):
-            print(f"{build}: build failed, {binary} is missing")
-            build_failed = True
-            for name, _, _ in tests:
-                results.append((build, name, False, 0.0, [], "build failed", ""))
-            continue
-        for name, seed, timeout in tests:
-            jobs.append((run_one, build, binary, name, seed, timeout, args.first_error))
+    for tests, builds in suites:
+        for entry in builds:
+            build, _, binary = entry.partition("=")
+            if not os.access(binary, os.X_OK):
+                print(f"{build}: build failed, {binary} is missing")
+                build_failed = True
+                for name, _, _ in tests:
+                    results.append((build, name, False, 0.0, [], "build failed", ""))
+                continue
+            for name, seed, timeout in tests:
+                jobs.append((run_one, build, binary, name, seed, timeout, args.first_error))
     for build in args.unit_build:
         for unit in units:
             if build not in unit["builds"]:
@@ -245,7 +255,7 @@ def main():
             result = future.result()
             build, name, passed, elapsed, _, error, _ = result
             state = "pass" if passed else ("known" if name in known else "FAIL")
-            print(f"{state:5} {build:5} {name:34} {elapsed:6.1f} s  {'' if passed else error[:150]}",
+            print(f"{state:5} {build:8} {name:34} {elapsed:6.1f} s  {'' if passed else error[:150]}",
                   flush=True)
             results.append(result)
 
@@ -271,7 +281,7 @@ def main():
                     if any(r[1] == name for r in results)
                     and all(r[2] for r in results if r[1] == name)})
     # a known issue is checked against the lists only where the top-level list was given
-    missing = sorted(name for name in known if name not in names) if args.tests else []
+    missing = sorted(name for name in known if name not in names) if suites else []
 
     if unexpected:
         print("\nfailures not in the known issues: " + " ".join(unexpected))

@@ -1,0 +1,84 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <exception>
+#include <string>
+
+#include "bench.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+#include "log.h"
+#include "tests.h"
+
+// field positions of the slice's tables and the sizes of the l1 package's structs
+static bool check_layouts() {
+  bool ok = req_layout().width() == 406 && rsp_layout().width() == 318 && inv_layout().width() == 46 &&
+            ack_layout().width() == 5 && sm_req_layout().width() == 354 && sm_rsp_layout().width() == 268;
+  ok = ok && req_layout().field("tag").lsb == 389 && rsp_layout().field("tracked").lsb == 305 &&
+       sm_req_layout().field("kind").lsb == 351 && sm_rsp_layout().field("tag").lsb == 256;
+  return ok;
+}
+
+int main(int argc, char** argv) {
+  std::string name;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--test") && i + 1 < argc)
+      name = argv[++i];
+    else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc)
+      seed = std::strtoull(argv[++i], nullptr, 0);
+    else if (!std::strcmp(argv[i], "--list")) {
+      for (auto& test : test_registry()) std::printf("%s\n", test.name.c_str());
+      return 0;
+    } else if (!std::strcmp(argv[i], "--verbose"))
+      Log::get().verbose = true;
+  }
+  const TestCase* chosen = nullptr;
+  for (auto& test : test_registry())
+    if (test.name == name) chosen = &test;
+  if (!chosen) {
+    std::printf("no test named '%s'\n", name.c_str());
+    return 2;
+  }
+  if (!check_layouts()) {
+    std::printf("TEST %s %s seed %llu FAIL: struct layout differs from the packages\n", name.c_str(), kL1.name,
+                (unsigned long long)seed);
+    return 1;
+  }
+
+  Bench bench(seed, argc, argv);
+  try {
+    chosen->body(bench);
+    bench.final_check();
+  } catch (const std::exception& error) {
+    ERROR("exception: %s", error.what());
+  }
+  bench.check_assertions();
+#if VM_COVERAGE
+  // a coverage build writes its counts for the report, named by build and test
+  if (!Log::get().errors) {
+    const char* folder = std::getenv("BXW_COVERAGE_DIR");
+    if (!folder || !*folder) {
+      ERROR("coverage build run without BXW_COVERAGE_DIR");
+    } else {
+      std::string path = std::string(folder) + "/" + kL1.name + "." + chosen->name + ".dat";
+      bench.context()->coveragep()->write(path);
+      if (FILE* file = std::fopen(path.c_str(), "r"))
+        std::fclose(file);
+      else
+        ERROR("cannot write %s", path.c_str());
+    }
+  }
+#endif
+  int errors = Log::get().errors;
+  if (errors == bench.missed_targets()) bench.print_measurements();
+  std::printf("TEST %s %s seed %llu %s: %d errors, %llu cycles, %llu loads, %llu stores, %llu atomics and %llu fences "
+              "checked\n",
+              chosen->name.c_str(), kL1.name, (unsigned long long)seed, errors ? "FAIL" : "PASS", errors,
+              (unsigned long long)bench.cycle, (unsigned long long)bench.sm.loads_checked,
+              (unsigned long long)bench.sm.stores_checked, (unsigned long long)bench.sm.atomics_checked,
+              (unsigned long long)bench.sm.fences_checked);
+  return errors ? 1 : 0;
+}

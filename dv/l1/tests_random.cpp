@@ -1,0 +1,185 @@
+#include "log.h"
+#include "tests.h"
+
+namespace {
+
+struct Mix {
+  int sets = 4;
+  int lines_per_set = 6;
+  uint64_t cycles = 6000;
+};
+
+void run_mix(Bench& bench, const Mix& mix) {
+  boot(bench);
+  bench.sm.lines = bench.line_pool(mix.sets, mix.lines_per_set, static_cast<int>(bench.rng.range(0, kL1.sets - 1)));
+  bench.sm.traffic = true;
+  bench.run(mix.cycles);
+  bench.sm.traffic = false;
+  bench.drain();
+  uint64_t fills = 0, arrivals = 0;
+  for (auto& port : bench.ports) {
+    fills += port->fills;
+    arrivals += port->arrivals;
+  }
+  INFO("random run: %llu responses, %llu invalidations, %llu victim fills, %llu load errors",
+       (unsigned long long)bench.sm.responses, (unsigned long long)arrivals, (unsigned long long)fills,
+       (unsigned long long)bench.sm.load_errors_seen);
+  if (bench.sm.loads_checked < mix.cycles / 20) ERROR("only %llu loads checked", (unsigned long long)bench.sm.loads_checked);
+}
+
+void other_writers(Bench& bench, double scale) {
+  bench.slice.foreign_write = 0.01 * scale;
+  bench.slice.evict = 0.003 * scale;
+  bench.slice.random_inv = 0.003 * scale;
+  bench.slice.meet_rate = 0.05 * scale;
+}
+
+}  // namespace
+
+L1_TEST(l1_random_mix) {
+  other_writers(bench, 1.0);
+  run_mix(bench, {});
+}
+
+L1_TEST(l1_random_init) {
+  // the runner starts every flop at random; two runs, each from its own reset
+  other_writers(bench, 1.0);
+  Mix mix;
+  mix.cycles = 2000;
+  run_mix(bench, mix);
+  run_mix(bench, mix);
+}
+
+L1_TEST(l1_random_tracked) {
+  other_writers(bench, 2.0);
+  bench.slice.delivery = kDeliverTracked;
+  bench.sm.settings.load_gpu = 40;
+  run_mix(bench, {});
+}
+
+L1_TEST(l1_random_untracked) {
+  other_writers(bench, 1.0);
+  bench.slice.delivery = kDeliverUntracked;
+  bench.sm.settings.acquire = 6;
+  run_mix(bench, {});
+}
+
+L1_TEST(l1_random_hinted) {
+  other_writers(bench, 1.0);
+  bench.slice.delivery = kDeliverHinted;
+  bench.slice.epoch_cycles = 40;
+  Mix mix;
+  mix.sets = 2;
+  mix.lines_per_set = 8;
+  run_mix(bench, mix);
+  uint64_t fills = 0;
+  for (auto& port : bench.ports) fills += port->fills;
+  if (!fills) ERROR("no victim fill in a run of hinted deliveries with evictions");
+}
+
+L1_TEST(l1_random_errors) {
+  other_writers(bench, 1.0);
+  bench.slice.read_error = 0.05;
+  bench.slice.write_error = 0.05;
+  bench.slice.atomic_error = 0.05;
+  run_mix(bench, {});
+}
+
+L1_TEST(l1_random_invalidations) {
+  other_writers(bench, 5.0);
+  bench.slice.meet_rate = 0.4;
+  bench.slice.delivery = kDeliverTracked;
+  bench.slice.latency_min = 1;
+  bench.slice.latency_max = 10;
+  run_mix(bench, {});
+}
+
+L1_TEST(l1_random_backpressure) {
+  other_writers(bench, 1.0);
+  bench.slice.req_ready = 0.3;
+  bench.slice.rsp_rate = 0.3;
+  bench.sm.settings.rsp_ready = 0.3;
+  bench.sm.settings.rate = 1.0;
+  run_mix(bench, {});
+}
+
+L1_TEST(l1_random_conflict) {
+  other_writers(bench, 1.0);
+  bench.slice.epoch_cycles = 200;
+  Mix mix;
+  mix.sets = 1;
+  mix.lines_per_set = 9;
+  run_mix(bench, mix);
+}
+
+L1_TEST(l1_random_long) {
+  other_writers(bench, 1.5);
+  bench.slice.read_error = 0.01;
+  bench.slice.write_error = 0.01;
+  bench.slice.atomic_error = 0.01;
+  bench.slice.epoch_cycles = 300;
+  Mix mix;
+  mix.sets = 8;
+  mix.lines_per_set = 5;
+  mix.cycles = 30000;
+  run_mix(bench, mix);
+}
+
+L1_TEST(l1_reset_traffic) {
+  other_writers(bench, 2.0);
+  boot(bench);
+  bench.sm.lines = bench.line_pool(3, 6, 60);
+  for (int round = 0; round < 4; round++) {
+    bench.sm.traffic = true;
+    bench.run(static_cast<uint64_t>(bench.rng.range(300, 1500)));
+    // invalidations in flight and buffered when the reset falls
+    for (int i = 0; i < 6; i++) {
+      uint64_t line = bench.sm.lines[static_cast<size_t>(bench.rng.range(0, 17))];
+      port_of(bench, line).invalidate(line);
+    }
+    bench.run(static_cast<uint64_t>(bench.rng.range(1, 3)));
+    int outstanding = bench.sm.outstanding();
+    bench.sm.traffic = false;
+    bench.reset(static_cast<int>(bench.rng.range(1, 5)));
+    INFO("reset %d with %d sm requests outstanding", round, outstanding);
+
+    // an access in the first cycle after reset, with its slice port not ready for a while
+    uint64_t line = bench.sm.lines[static_cast<size_t>(bench.rng.range(0, 17))];
+    SlicePort& port = port_of(bench, line);
+    port.hold_ready = true;
+    int first = bench.sm.issue(load_of(line * kLineBytes, static_cast<int>(bench.rng.range(0, 2))));
+    bench.wait_ready(20);
+    bench.run(1);
+    if (bench.sm.ops[first].accepted != bench.ready_cycle())
+      ERROR("first request after reset accepted @%llu, sm_req_ready_o rose @%llu",
+            (unsigned long long)bench.sm.ops[first].accepted, (unsigned long long)bench.ready_cycle());
+    bench.run(static_cast<uint64_t>(kCfg.sets + 16));
+    port.hold_ready = false;
+    wait_done(bench, first, 2000);
+  }
+  bench.sm.traffic = true;
+  bench.run(1000);
+  bench.sm.traffic = false;
+  bench.drain();
+}
+
+L1_TEST(l1_rsp_hold) {
+  other_writers(bench, 3.0);
+  boot(bench);
+  bench.sm.lines = bench.line_pool(4, 5, 70);
+  bench.sm.traffic = true;
+  bench.run(1000);
+  bench.sm.hold_rsp = true;
+  uint64_t acks_before = 0;
+  for (auto& port : bench.ports) acks_before += port->acks;
+  bench.run(3000);
+  uint64_t acks = 0;
+  for (auto& port : bench.ports) acks += port->acks;
+  if (acks - acks_before < 20)
+    ERROR("only %llu invalidations acknowledged while the response port was held not ready",
+          (unsigned long long)(acks - acks_before));
+  bench.sm.hold_rsp = false;
+  bench.run(1000);
+  bench.sm.traffic = false;
+  bench.drain();
+}

@@ -44,18 +44,16 @@ module bxw_l1_state
   endfunction
 
   // a hint older than the epoch before the new one leaves its sector untracked
-  function automatic frame_state_t expire_hints(frame_state_t frame,
-                                                logic [HintEpochWidth-1:0] epoch);
+  function automatic logic [Sectors-1:0] expired_hints(
+      logic valid, sector_t [Sectors-1:0] sectors, logic advance, logic [HintEpochWidth-1:0] epoch);
     logic [HintEpochWidth-1:0] previous;
+    logic [       Sectors-1:0] expired;
     previous = epoch - 1'b1;
     for (int unsigned sector = 0; sector < Sectors; sector++) begin
-      if (frame.sectors[sector].state == SectorHinted &&
-          frame.sectors[sector].epoch != epoch && frame.sectors[sector].epoch != previous) begin
-        frame.sectors[sector].state = SectorUntracked;
-        frame.sectors[sector].epoch = '0;
-      end
+      expired[sector] = advance && valid && sectors[sector].state == SectorHinted &&
+          sectors[sector].epoch != epoch && sectors[sector].epoch != previous;
     end
-    return frame;
+    return expired;
   endfunction
 
   // p1 read
@@ -68,6 +66,25 @@ module bxw_l1_state
     for (int unsigned set = 0; set < Cfg.Sets; set++) begin
       for (int unsigned way = 0; way < Cfg.Ways; way++) begin
         frame_state_t frame;
+        logic advance;
+        logic [HintEpochWidth-1:0] epoch;
+        logic [Sectors-1:0] expired;
+        logic [Sectors-1:0] installed;
+
+        // Expired hints are found from the registered frame, off the path of the p1 commands.
+        // A sector installed in this cycle was already compared with the new epoch.
+        advance = 1'b0;
+        epoch   = '0;
+        for (int unsigned port = 0; port < Cfg.SlicePorts; port++) begin
+          if (frames_q[set][way].slice == SliceIdWidth'(port)) begin
+            advance = advance_i[port];
+            epoch   = advance_epoch_i[port];
+          end
+        end
+        expired =
+            expired_hints(frames_q[set][way].valid, frames_q[set][way].sectors, advance, epoch);
+        installed = '0;
+
         frame = frames_q[set][way];
 
         if (alloc_i.valid && frame_is(alloc_i.set, alloc_i.way, set, way)) begin
@@ -79,6 +96,7 @@ module bxw_l1_state
         if (install_i.valid && frame_is(install_i.set, install_i.way, set, way)) begin
           frame.sectors[install_i.sector].state = install_i.state;
           frame.sectors[install_i.sector].epoch = install_i.epoch;
+          installed[install_i.sector] = 1'b1;
         end
 
         if (drop_i.valid && frame_is(drop_i.set, drop_i.way, set, way)) begin
@@ -93,9 +111,11 @@ module bxw_l1_state
           end
         end
 
-        for (int unsigned port = 0; port < Cfg.SlicePorts; port++) begin
-          if (advance_i[port] && frame.valid && frame.slice == SliceIdWidth'(port)) begin
-            frame = expire_hints(frame, advance_epoch_i[port]);
+        for (int unsigned sector = 0; sector < Sectors; sector++) begin
+          if (expired[sector] && !installed[sector] &&
+              frame.sectors[sector].state == SectorHinted) begin
+            frame.sectors[sector].state = SectorUntracked;
+            frame.sectors[sector].epoch = '0;
           end
         end
 
@@ -147,9 +167,67 @@ module bxw_l1_state
       (!drop_i.valid || 32'(drop_i.set) < Cfg.Sets))
   else $error("bxw_l1_state: set index beyond the build");
 
-  // an acquire leaves only tracked copies behind
-  logic acquire_q;
+  // hints stay within one epoch of their port, from the cycle after an advance on
+  function automatic logic hint_current(sector_t sector, logic [HintEpochWidth-1:0] epoch);
+    return sector.state != SectorHinted || sector.epoch == epoch || sector.epoch == epoch - 1'b1;
+  endfunction
 
+  logic    [  SliceIdWidth-1:0] install_slice;
+  sector_t                      install_sector;
+  logic    [HintEpochWidth-1:0] install_epoch;
+  logic    [HintEpochWidth-1:0] read_epoch     [Cfg.Ways];
+  logic                         read_advancing [Cfg.Ways];
+  logic                         read_untracked;
+  logic                         acquire_q;
+
+  assign install_slice  = frames_q[install_i.set[SetWidth-1:0]][install_i.way[WayWidth-1:0]].slice;
+  assign install_sector = '{state: install_i.state, epoch: install_i.epoch};
+
+  always_comb begin
+    install_epoch  = '0;
+    read_untracked = 1'b0;
+    for (int unsigned way = 0; way < Cfg.Ways; way++) begin
+      read_epoch[way]     = '0;
+      read_advancing[way] = 1'b0;
+      for (int unsigned port = 0; port < Cfg.SlicePorts; port++) begin
+        if (read_o[way].slice == SliceIdWidth'(port)) begin
+          read_epoch[way]     = advance_epoch_i[port];
+          read_advancing[way] = advance_i[port];
+        end
+      end
+      for (int unsigned sector = 0; sector < Sectors; sector++) begin
+        if (read_o[way].sectors[sector].state inside {SectorUntracked, SectorHinted}) begin
+          read_untracked = 1'b1;
+        end
+      end
+    end
+    for (int unsigned port = 0; port < Cfg.SlicePorts; port++) begin
+      if (install_slice == SliceIdWidth'(port)) begin
+        install_epoch = advance_epoch_i[port];
+      end
+    end
+  end
+
+  hinted_install_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) install_i.valid |-> hint_current(
+      install_sector, install_epoch
+  ))
+  else $error("bxw_l1_state: hinted install more than one epoch old");
+
+  for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_hint_checks
+    for (genvar sector = 0; sector < Sectors; sector++) begin : gen_sector
+      read_hint_current :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_o[way].valid && !read_advancing[way] |->
+          hint_current(
+          read_o[way].sectors[sector], read_epoch[way]
+      ))
+      else
+        $error("bxw_l1_state: hinted sector %0d of way %0d more than one epoch old", sector, way);
+    end
+  end
+
+  // an acquire leaves only tracked copies behind
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acquire_q <= 1'b0;
@@ -158,21 +236,8 @@ module bxw_l1_state
     end
   end
 
-  function automatic logic set_has_untracked(logic [SetWidth-1:0] set);
-    for (int unsigned way = 0; way < Cfg.Ways; way++) begin
-      for (int unsigned sector = 0; sector < Sectors; sector++) begin
-        if (frames_q[set][way].sectors[sector].state inside {SectorUntracked, SectorHinted}) begin
-          return 1'b1;
-        end
-      end
-    end
-    return 1'b0;
-  endfunction
-
   acquire_clears_read_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_q |-> !set_has_untracked(
-      read_set_i[SetWidth-1:0]
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_q |-> !read_untracked)
   else $error("bxw_l1_state: untracked sector left after an acquire");
 `endif
 

@@ -18,7 +18,8 @@ DV_COVER_BUILD ?= $(DV_BUILD)/coverage
 # the rest at -O1.
 DV_COVER_VFLAGS ?= --coverage-line --coverage-user --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 DV_COVER_OPT ?=
-DV_COVER_SOURCES ?= $(wildcard dv/coverage/*.sv)
+DV_COVER_SOURCES ?= $(wildcard dv/coverage/bxw_cover_*.sv)
+DV_L1_COVER_SOURCES ?= $(wildcard dv/coverage/l1/*.sv)
 DV_COVER_EXCLUSIONS ?= dv/coverage/exclusions.txt
 DV_LOGS ?= $(DV_BUILD)/logs
 VERILATOR_COVERAGE ?= $(VERILATOR)_coverage
@@ -100,11 +101,28 @@ coverage: DV_LOGS = $(DV_COVER_BUILD)/logs
 coverage:
 	@command -v $(VERILATOR) > /dev/null && command -v $(VERILATOR_COVERAGE) > /dev/null || \
 	  { echo "coverage: $(VERILATOR) or $(VERILATOR_COVERAGE) is missing"; exit 1; }
+	$(call need,L1_TESTS,dv/l1/l1.mk)
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j2 DV_JOBS=$$(( $(DV_JOBS) / 2 + 1 )) \
 	  DV_TOOL="$(VERILATOR)" DV_BUILD=$(DV_COVER_BUILD) DV_EXTRA_VFLAGS="$(DV_COVER_VFLAGS)" DV_OPT=$(DV_COVER_OPT) \
-	  DV_EXTRA_SOURCES="$(DV_COVER_SOURCES)" dv-binaries
+	  DV_EXTRA_SOURCES="$(DV_COVER_SOURCES)" L1_TOOL="$(VERILATOR)" L1_BUILD=$(DV_COVER_BUILD)/l1 \
+	  L1_EXTRA_VFLAGS="$(DV_COVER_VFLAGS)" L1_OPT=$(DV_COVER_OPT) L1_EXTRA_SOURCES="$(DV_L1_COVER_SOURCES)" \
+	  dv-binaries l1-binaries
 	@rm -rf $(DV_COVER_BUILD)/data && mkdir -p $(DV_COVER_BUILD)/data
 	@BXW_COVERAGE_DIR=$(DV_COVER_BUILD)/data $(DV_RUNNER) --tests $(DV_TESTS) \
-	  --build large=$(DV_COVER_BUILD)/large/Vbxw_tb --build small=$(DV_COVER_BUILD)/small/Vbxw_tb
-	@python3 dv/coverage/report.py --data $(DV_COVER_BUILD)/data --tests $(DV_TESTS) --known $(DV_KNOWN) \
-	  --exclusions $(DV_COVER_EXCLUSIONS) --verilator-coverage $(VERILATOR_COVERAGE) $(DV_COVER_ARGS)
+	  --build large=$(DV_COVER_BUILD)/large/Vbxw_tb --build small=$(DV_COVER_BUILD)/small/Vbxw_tb \
+	  --suite $(L1_TESTS) l1_large=$(DV_COVER_BUILD)/l1/large/Vbxw_l1_tb l1_small=$(DV_COVER_BUILD)/l1/small/Vbxw_l1_tb \
+	  --known $(L1_KNOWN)
+	@status=0; \
+	python3 dv/coverage/report.py --data $(DV_COVER_BUILD)/data --tests $(DV_TESTS) --known $(DV_KNOWN) \
+	  --exclusions $(DV_COVER_EXCLUSIONS) --verilator-coverage $(VERILATOR_COVERAGE) $(DV_COVER_ARGS) || status=1; \
+	python3 dv/coverage/report.py --data $(DV_COVER_BUILD)/data --tests $(L1_TESTS) --known $(L1_KNOWN) \
+	  --builds l1_large l1_small --sources 'rtl/l1/*.sv' \
+	  --exclusions $(DV_COVER_EXCLUSIONS) --verilator-coverage $(VERILATOR_COVERAGE) $(DV_COVER_ARGS) || status=1; \
+	exit $$status
+
+# one build of the sm l1's own suite, as the mutant runner calls it with its own lists
+.PHONY: test-l1_large test-l1_small
+test-l1_large test-l1_small: test-l1_%:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory $(L1_BUILD)/$*/Vbxw_l1_tb || true
+	@python3 dv/run_tests.py --known $(DV_KNOWN) --jobs $(DV_JOBS) --logs $(DV_LOGS) $(DV_RUN_ARGS) \
+	  --suite $(DV_TESTS) l1_$*=$(L1_BUILD)/$*/Vbxw_l1_tb

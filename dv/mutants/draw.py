@@ -12,7 +12,9 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.csv"
 OPERATORS = HERE / "operators.txt"
-UNITS = ["ingress", "tagpipe", "mshr", "data", "atomic", "share", "binv", "mem", "resp"]
+UNITS = ["ingress", "tagpipe", "mshr", "data", "atomic", "share", "binv", "mem", "resp",
+         "l1_intake", "l1_pipe", "l1_state", "l1_miss", "l1_data", "l1_port", "l1_resp"]
+TOPS = {"bxw_top.sv", "bxw_l1_top.sv"}
 NOTE = "# deliberate one-line RTL faults that test the tests; none of them is part of the design"
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "joined", "waiver"]
 
@@ -215,14 +217,22 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def shipped_sources():
+    """The units of the slice and of the sm l1, without their tops."""
+    paths = list((ROOT / "rtl").glob("*.sv")) + list((ROOT / "rtl" / "l1").glob("*.sv"))
+    return sorted(p for p in paths if p.name not in TOPS)
+
+
 def usable_tests():
     listed, known = set(), set()
-    tests = ROOT / "dv" / "tests" / "tests.txt"
-    issues = ROOT / "dv" / "tests" / "known_issues.txt"
-    if tests.is_file():
-        listed = {line.split()[0] for line in tests.read_text().splitlines() if line.split("#", 1)[0].strip()}
-    if issues.is_file():
-        known = {line.split()[0] for line in issues.read_text().splitlines() if line.strip() and not line.startswith("#")}
+    for folder in ("tests", "l1", "system"):
+        tests = ROOT / "dv" / folder / "tests.txt"
+        issues = ROOT / "dv" / folder / "known_issues.txt"
+        if tests.is_file():
+            listed |= {line.split()[0] for line in tests.read_text().splitlines() if line.split("#", 1)[0].strip()}
+        if issues.is_file():
+            known |= {line.split()[0] for line in issues.read_text().splitlines()
+                      if line.strip() and not line.startswith("#")}
     units = ROOT / "dv" / "unit" / "units.txt"
     if units.is_file():
         listed |= {line.split()[0] for line in units.read_text().splitlines() if line.split("#", 1)[0].strip()}
@@ -231,7 +241,7 @@ def usable_tests():
 
 def draw(args):
     operators = load_operators()
-    sources = sorted(p for p in (ROOT / "rtl").glob("*.sv") if p.name != "bxw_top.sv")
+    sources = shipped_sources()
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     tests = dict(item.split("=", 1) for item in args.test)
@@ -299,7 +309,7 @@ def main():
         join(args)
     elif args.list:
         operators = load_operators()
-        sources = sorted(p for p in (ROOT / "rtl").glob("*.sv") if p.name != "bxw_top.sv")
+        sources = shipped_sources()
         for path in sources:
             unit = unit_of(path, sources)
             for number, code in code_lines(path.read_text()):

@@ -15,6 +15,9 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 TEST_LIST = ROOT / "dv" / "tests" / "tests.txt"
+# the sm l1's own suite, run by the builds l1_large and l1_small
+L1_KNOWN_ISSUES = ROOT / "dv" / "l1" / "known_issues.txt"
+L1_TEST_LIST = ROOT / "dv" / "l1" / "tests.txt"
 UNIT_LIST = ROOT / "dv" / "unit" / "units.txt"
 # mutants change only rtl/, so every copy compiles the harness from here and keeps its objects
 HARNESS = ROOT / "dv" / "harness"
@@ -24,6 +27,9 @@ MAX_WAIVERS = 2
 DV_BUILD = "build/dv"
 MODEL_TARGET = DV_BUILD + "/{build}/Vbxw_tb"
 TEST_TARGET = "test-{build}"
+# names from dv/l1/l1.mk
+L1_BUILD = "build/l1-verify"
+L1_MODEL_TARGET = L1_BUILD + "/{size}/Vbxw_l1_tb"
 UNIT_TARGET = "test-units-{build}"
 PROOF = "equivalence"
 ASSIGNED = re.compile(r"^(?:assign\s+)?([A-Za-z_]\w*)")
@@ -48,10 +54,18 @@ def read_table():
 
 
 def known_issues():
-    if not KNOWN_ISSUES.is_file():
-        return set()
-    return {line.split()[0] for line in KNOWN_ISSUES.read_text().splitlines()
-            if line.strip() and not line.startswith("#")}
+    names = set()
+    for path in (KNOWN_ISSUES, L1_KNOWN_ISSUES):
+        if path.is_file():
+            names |= {line.split()[0] for line in path.read_text().splitlines()
+                      if line.strip() and not line.startswith("#")}
+    return names
+
+
+def model_target(build):
+    if build.startswith("l1_"):
+        return L1_MODEL_TARGET.format(size=build[len("l1_"):])
+    return MODEL_TARGET.format(build=build)
 
 
 def listed(path, width):
@@ -125,11 +139,16 @@ class Plan:
     def __init__(self, default_build):
         self.default_build = default_build
         self.tests = listed(TEST_LIST, 3)
+        self.l1_tests = listed(L1_TEST_LIST, 3)
+        self.tests.update(self.l1_tests)
         self.units = listed(UNIT_LIST, 7)
 
     def resolve(self, entry):
         build, _, name = entry.rpartition(":")
-        build = build or self.default_build
+        if not build:
+            build = f"l1_{self.default_build}" if name in self.l1_tests else self.default_build
+        if name in self.l1_tests and not build.startswith("l1_"):
+            raise ValueError(f"{name} runs in the l1 builds only")
         if name == PROOF:
             return build, name, "proof"
         if name in self.tests:
@@ -155,7 +174,7 @@ class Plan:
             units.write_text(" ".join(fields) + "\n")
         (folder / "known.txt").write_text("")
         return [f"DV_BUILD={DV_BUILD}", f"DV_TESTS={tests}", f"DV_UNITS={units}", f"DV_KNOWN={folder / 'known.txt'}",
-                f"DV_HARNESS_DIR={HARNESS}", "DV_UNIT_BUILDS=", "DV_RUN_ARGS=--first-error"]
+                f"DV_HARNESS_DIR={HARNESS}", "DV_UNIT_BUILDS=", "DV_RUN_ARGS=--first-error", f"L1_BUILD={L1_BUILD}"]
 
     def listed_limit(self, name, kind):
         return int(self.tests[name][2] if kind == "test" else self.units[name][6])
@@ -171,9 +190,10 @@ def prepare(folder, tree, row):
 
 def build_model(tree, build, log, args):
     # the model is always rebuilt; the harness objects of the tree's last build are kept when they are current
-    target = MODEL_TARGET.format(build=build)
+    target = model_target(build)
     (tree / target).unlink(missing_ok=True)
-    words = [f"DV_BUILD={DV_BUILD}", f"DV_JOBS={args.model_jobs}", f"DV_HARNESS_DIR={HARNESS}", target]
+    words = [f"DV_BUILD={DV_BUILD}", f"DV_JOBS={args.model_jobs}", f"DV_HARNESS_DIR={HARNESS}",
+             f"L1_BUILD={L1_BUILD}", f"L1_JOBS={args.model_jobs}", target]
     status = make(tree, words, log, args.build_timeout)
     if status is None:
         return f"build took over {args.build_timeout} s"
@@ -307,7 +327,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--joined", action="store_true", help="run every row marked joined")
-    parser.add_argument("--build", default="small", choices=["small", "large"])
+    parser.add_argument("--build", default="small", choices=["small", "large"],
+                        help="build of the rows that name none; the l1 rows take the l1 build of that size")
     parser.add_argument("--jobs", type=int, default=0, help="mutants built at once, by default the cores over two")
     parser.add_argument("--model-jobs", type=int, default=2, help="compile jobs of one build")
     parser.add_argument("--build-timeout", type=int, default=1200)

@@ -1,0 +1,31 @@
+bind bxw_l1_top bxw_l1_cover_points #(
+    .Cfg(Cfg)
+) u_cover_points (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .sm_rsp_valid_i    (sm_rsp_valid_o),
+    .sm_rsp_ready_i    (sm_rsp_ready_i),
+    .op_valid_i        (op_valid),
+    .op_take_i         (op_take),
+    .inv_head_valid_i  (inv_head_valid),
+    .inv_take_i        (inv_take),
+    .mark_line_valid_i (mark_line_valid),
+    .mark_all_i        (mark_all),
+    .miss_alloc_valid_i(miss_alloc_valid),
+    .miss_alloc_i      (miss_alloc),
+    .miss_merge_valid_i(miss_merge_valid),
+    .fill_write_i      (fill_write),
+    .fill_grant_i      (fill_grant),
+    .fill_starved_i    (fill_starved),
+    .install_i         (install),
+    .fill_valid_i      (fill_valid),
+    .fill_i            (fill),
+    .fill_ready_i      (fill_ready),
+    .victim_i          (victim),
+    .vf_valid_i        (vf_valid),
+    .vf_ready_i        (vf_ready),
+    .bank_write_i      (bank_write),
+    .error_drop_i      (error_drop),
+    .acquire_i         (acquire),
+    .advance_i         (advance)
+);

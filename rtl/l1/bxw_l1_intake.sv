@@ -49,7 +49,6 @@ module bxw_l1_intake
     $error("bxw_l1_intake: SlicePorts must be between 1 and %0d", MaxSlicePorts);
   end
 
-
   l1_op_t                       incoming;
   logic                         atomic_misaligned;
   logic                         undefined_kind;

@@ -70,7 +70,6 @@ module bxw_l1_port
     rsp_t       rsp;
   } held_rsp_t;
 
-
   logic                            queue_full;
   logic                            queue_empty;
   logic                            queue_pop;

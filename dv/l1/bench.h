@@ -328,6 +328,9 @@ class Bench {
   uint64_t late_fills = 0;
   std::set<uint64_t> buffered_jobs;
   std::set<int> slice_tags;
+  // last slice read of each sector: accepted, and its response transferred
+  std::unordered_map<uint64_t, uint64_t> read_accepted, read_answered;
+  std::unordered_map<uint64_t, uint64_t> fills_of;
   uint64_t reads_in_flight = 0, max_reads_in_flight = 0;
   void kill_tokens(uint64_t sector);
   void kill_all_tokens();

@@ -200,6 +200,7 @@ void SlicePort::sample() {
     const Response& rsp = presented_.rsp;
     if (presented_.kind == kReqRead) {
       reads_in_flight--;
+      bench_.read_answered[presented_.sector] = cycle;
       SectorRecord& record = bench_.memory.sector(presented_.sector);
       if (rsp.status != kStatusOk) {
         record.error_read = cycle;
@@ -330,6 +331,7 @@ void SlicePort::accept(const Request& request) {
       reads_in_flight++;
       max_reads_in_flight = std::max(max_reads_in_flight, reads_in_flight);
       bench_.sm.check_read_request(index_, request);
+      bench_.read_accepted[sector_of(request.addr)] = bench_.cycle;
       pending.fail = rng.chance(settings.read_error);
       break;
     case kReqWrite:
@@ -344,6 +346,7 @@ void SlicePort::accept(const Request& request) {
       break;
     default:
       fills++;
+      bench_.fills_of[sector_of(request.addr)]++;
       check_fill(request);
       break;
   }
@@ -499,6 +502,8 @@ void SlicePort::perform(Pending& pending) {
   if (record.stored && record.store_epoch >= request.epoch) keep = false;
   if (!live.empty()) keep = false;
   if (target.slice_valid) keep = false;
+  DEBUG("port %d: victim fill of sector %llx epoch %llu at epoch %llu %s", index_, (unsigned long long)sector,
+        (unsigned long long)request.epoch, (unsigned long long)epoch, keep ? "kept" : "dropped");
   if (keep) {
     if (std::memcmp(target.versions.back().image.b, request.data.b, kSectorBytes))
       ERROR("port %d: victim fill of sector %llx epoch %llu passes the slice's checks but carries %s, the slice "

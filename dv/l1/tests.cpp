@@ -107,3 +107,42 @@ uint64_t slice_reads(Bench& bench) {
 }
 
 SlicePort& port_of(Bench& bench, uint64_t line) { return *bench.ports[static_cast<size_t>(slice_port_of(line))]; }
+
+void quiet_slice(Bench& bench) {
+  SliceSettings& slice = bench.slice;
+  slice.req_ready = 1.0;
+  slice.rsp_rate = 1.0;
+  slice.perform_max = 1;
+  slice.latency_min = 3;
+  slice.latency_max = 8;
+}
+
+void expect_reads(Bench& bench, const SmRequest& request, uint64_t reads, const char* why) {
+  uint64_t before = slice_reads(bench);
+  const SmOp& op = run_request(bench, request);
+  wait_quiet(bench);
+  uint64_t seen = slice_reads(bench) - before;
+  if (seen != reads)
+    ERROR("%s: %s %s of %llx caused %llu slice reads, expected %llu", why, scope_name(request.scope),
+          sm_kind_name(request.kind), (unsigned long long)request.addr, (unsigned long long)seen,
+          (unsigned long long)reads);
+  if (op.status != kStatusOk && !op.expect_bad)
+    ERROR("%s: %s tag %d answered %s", why, sm_kind_name(request.kind), request.tag, status_name(op.status));
+}
+
+void wait_invalidations(Bench& bench) {
+  bench.run_until(
+      [&] {
+        for (auto& port : bench.ports)
+          if (!port->inv_queue.empty() || !port->sent_jobs.empty()) return false;
+        return true;
+      },
+      2000, "every invalidation to be acknowledged");
+}
+
+bool resident(Bench& bench, uint64_t addr) {
+  uint64_t before = slice_reads(bench);
+  run_request(bench, load_of(addr, kScopeCta));
+  wait_quiet(bench);
+  return slice_reads(bench) == before;
+}

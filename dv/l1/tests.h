@@ -45,4 +45,17 @@ int issue_behind(Bench& bench, int first, int gap, const SmRequest& request);
 void warm(Bench& bench, const std::vector<uint64_t>& lines, int scope = kScopeCta);
 
 uint64_t slice_reads(Bench& bench);
+inline uint64_t addr_of(uint64_t line, int sector) {
+  return line * kLineBytes + static_cast<uint64_t>(sector) * kSectorBytes;
+}
+
+// a slice that accepts at once and answers within a few cycles
+void quiet_slice(Bench& bench);
+
+// runs one request to the end and checks how many slice reads it caused
+void expect_reads(Bench& bench, const SmRequest& request, uint64_t reads, const char* why);
+void wait_invalidations(Bench& bench);
+
+// a cta load of the sector, which is resident when it causes no slice read
+bool resident(Bench& bench, uint64_t addr);
 SlicePort& port_of(Bench& bench, uint64_t line);

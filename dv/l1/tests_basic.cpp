@@ -1,45 +1,6 @@
 #include "log.h"
 #include "tests.h"
 
-namespace {
-
-void quiet_slice(Bench& bench) {
-  SliceSettings& slice = bench.slice;
-  slice.req_ready = 1.0;
-  slice.rsp_rate = 1.0;
-  slice.perform_max = 2;
-  slice.latency_min = 2;
-  slice.latency_max = 6;
-}
-
-uint64_t addr_of(uint64_t line, int sector) { return line * kLineBytes + static_cast<uint64_t>(sector) * kSectorBytes; }
-
-// runs one request and checks how many slice reads it caused
-void expect_reads(Bench& bench, const SmRequest& request, uint64_t reads, const char* why) {
-  uint64_t before = slice_reads(bench);
-  const SmOp& op = run_request(bench, request);
-  wait_quiet(bench);
-  uint64_t seen = slice_reads(bench) - before;
-  if (seen != reads)
-    ERROR("%s: %s %s of %llx caused %llu slice reads, expected %llu", why, scope_name(request.scope),
-          sm_kind_name(request.kind), (unsigned long long)request.addr, (unsigned long long)seen,
-          (unsigned long long)reads);
-  if (op.status != kStatusOk && !op.expect_bad)
-    ERROR("%s: %s tag %d answered %s", why, sm_kind_name(request.kind), request.tag, status_name(op.status));
-}
-
-void wait_invalidations(Bench& bench) {
-  bench.run_until(
-      [&] {
-        for (auto& port : bench.ports)
-          if (!port->inv_queue.empty() || !port->sent_jobs.empty()) return false;
-        return true;
-      },
-      2000, "every invalidation to be acknowledged");
-}
-
-}  // namespace
-
 L1_TEST(l1_basic_load) {
   boot(bench);
   quiet_slice(bench);

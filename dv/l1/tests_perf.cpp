@@ -5,14 +5,8 @@
 
 namespace {
 
-uint64_t addr_of(uint64_t line, int sector) { return line * kLineBytes + static_cast<uint64_t>(sector) * kSectorBytes; }
-
-void quiet_slice(Bench& bench) {
-  bench.slice.req_ready = 1.0;
-  bench.slice.rsp_rate = 1.0;
-  bench.slice.perform_max = 1;
-  bench.slice.latency_min = 3;
-  bench.slice.latency_max = 8;
+void tracked_slice(Bench& bench) {
+  quiet_slice(bench);
   bench.slice.delivery = kDeliverTracked;
 }
 
@@ -43,7 +37,7 @@ uint64_t total_reads(Bench& bench) { return slice_reads(bench); }
 
 L1_TEST(l1_perf_hit_rate) {
   boot(bench);
-  quiet_slice(bench);
+  tracked_slice(bench);
   std::vector<uint64_t> lines = resident_lines(bench);
   warm(bench, lines);
   loads_only(bench, kScopeCta);
@@ -64,7 +58,7 @@ L1_TEST(l1_perf_hit_rate) {
 
 L1_TEST(l1_perf_hit_latency) {
   boot(bench);
-  quiet_slice(bench);
+  tracked_slice(bench);
   std::vector<uint64_t> lines = resident_lines(bench);
   lines.resize(40);
   warm(bench, lines);
@@ -82,7 +76,7 @@ L1_TEST(l1_perf_hit_latency) {
 
 L1_TEST(l1_perf_miss_flight) {
   boot(bench);
-  quiet_slice(bench);
+  tracked_slice(bench);
   bench.slice.fixed_latency = true;
   bench.slice.fixed = 400;
   int count = 3 * kL1.miss_entries;
@@ -98,7 +92,7 @@ L1_TEST(l1_perf_miss_flight) {
 
 L1_TEST(l1_perf_inv_latency) {
   boot(bench);
-  quiet_slice(bench);
+  tracked_slice(bench);
   bench.sm.lines = bench.line_pool(4, 3, 90);
   warm(bench, bench.sm.lines);
   for (int port = 0; port < kL1.slice_ports; port++)
@@ -129,7 +123,7 @@ L1_TEST(l1_perf_inv_latency) {
 
 L1_TEST(l1_perf_inv_sink) {
   boot(bench);
-  quiet_slice(bench);
+  tracked_slice(bench);
   int index = static_cast<int>(bench.rng.range(0, kL1.slice_ports - 1));
   SlicePort& port = *bench.ports[static_cast<size_t>(index)];
   run_request(bench, load_of(addr_of(bench.line_at(0x720, 1, index), 0), kScopeCta));
@@ -147,7 +141,7 @@ L1_TEST(l1_perf_inv_sink) {
 
 L1_TEST(l1_perf_acquire) {
   boot(bench);
-  quiet_slice(bench);
+  tracked_slice(bench);
   std::vector<uint64_t> lines = resident_lines(bench);
   int worst = 0;
   const int deliveries[] = {kDeliverTracked, kDeliverUntracked, kDeliverHinted, kDeliverMixed};

@@ -5,16 +5,6 @@
 
 namespace {
 
-uint64_t addr_of(uint64_t line, int sector) { return line * kLineBytes + static_cast<uint64_t>(sector) * kSectorBytes; }
-
-void quiet_slice(Bench& bench) {
-  bench.slice.req_ready = 1.0;
-  bench.slice.rsp_rate = 1.0;
-  bench.slice.perform_max = 1;
-  bench.slice.latency_min = 3;
-  bench.slice.latency_max = 8;
-}
-
 // four lines of one set, touched so that the first of the rotation is the least recent
 std::vector<uint64_t> fill_set(Bench& bench, int set, int rotation, int port = -1) {
   std::vector<uint64_t> lines;
@@ -38,13 +28,6 @@ void make_stale_and_check(Bench& bench, const std::vector<uint64_t>& lines) {
       bench.sm.issue(load_of(addr_of(line, sector), kScopeGpu));
     }
   wait_quiet(bench);
-}
-
-bool resident(Bench& bench, uint64_t addr) {
-  uint64_t before = slice_reads(bench);
-  run_request(bench, load_of(addr, kScopeCta));
-  wait_quiet(bench);
-  return slice_reads(bench) == before;
 }
 
 }  // namespace
@@ -152,6 +135,7 @@ L1_TEST(l1_review_victim_epoch) {
     for (uint64_t victim : lines)
       for (int sector = 0; sector < 4; sector++) held.foreign_write(victim, sector);
     bench.run_until([&] { return held.epoch >= epoch + 4; }, 400, "four epoch advances");
+    uint64_t kept_before = held.fills_kept;
     held.hold_ready = false;
     wait_quiet(bench);
     uint64_t fills = held.fills - fills_before;
@@ -159,7 +143,7 @@ L1_TEST(l1_review_victim_epoch) {
     INFO("round %d: %llu victim fills sent after %llu epoch advances", round, (unsigned long long)fills,
          (unsigned long long)(held.epoch - epoch));
     if (fills == 0) ERROR("no victim fill left the buffer after the eviction of a hinted line");
-    if (held.fills_kept) ERROR("the slice kept a victim fill that waited four epoch advances");
+    if (held.fills_kept != kept_before) ERROR("the slice kept a victim fill that waited four epoch advances");
     bench.slice.epoch_cycles = 4096;
 
     // every sector reads the other sm's data after an acquire

@@ -373,13 +373,16 @@ module bxw_l1_miss
     end
   end
 
-  // bank wait, one pulse per FillWaitLimit cycles without a grant
+  // The starved flag stays high from the FillWaitLimit-th cycle without a
+  // grant until the grant. A single cycle of hold can fall on the cycle in
+  // which intake already holds the operation behind a store, and a stream of
+  // stores to the fill's bank then keeps the bank busy for as long as it lasts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
-    end else if (!install_write || fill_grant_i || fill_starved_o) begin
+    end else if (!install_write || fill_grant_i) begin
       wait_q <= '0;
-    end else begin
+    end else if (!fill_starved_o) begin
       wait_q <= wait_q + 1'b1;
     end
   end

@@ -161,7 +161,8 @@ module tb_l1_miss;
   int                                installs_stale;
   int                                installs_untracked;
   int                                error_fills;
-  int                                starved_pulses;
+  int                                starved_waits;
+  int                                starved_cycles;
   int                                merges_arrival_cycle;
   int                                merges_after_arrival;
   int                                lookups_on_alloc;
@@ -564,15 +565,16 @@ module tb_l1_miss;
       endcase
     end
 
-    // starvation pulse after FillWaitLimit cycles without a grant
+    // starved from the FillWaitLimit-th cycle without a grant until the grant
     begin
       bit expect_starved;
-      expect_starved = fill_write.valid && !fill_grant && wait_count + 1 == int'(WaitLimit);
+      expect_starved = fill_write.valid && !fill_grant && wait_count + 1 >= int'(WaitLimit);
       if (fill_starved !== expect_starved) begin
         fail($sformatf("fill_starved %0b, expected %0b", fill_starved, expect_starved));
       end
-      if (fill_starved) starved_pulses++;
-      if (!fill_write.valid || fill_grant || expect_starved) wait_count = 0;
+      if (fill_starved) starved_cycles++;
+      if (fill_starved && wait_count + 1 == int'(WaitLimit)) starved_waits++;
+      if (!fill_write.valid || fill_grant) wait_count = 0;
       else wait_count++;
     end
 
@@ -949,8 +951,8 @@ module tb_l1_miss;
         "tb_l1_miss: lookups on the allocation %0d older entries marked %0d marks on pending installs %0d",
         lookups_on_alloc, older_marked, marks_on_pending);
     $display(
-        "tb_l1_miss: starved pulses %0d answers held %0d fills held %0d resets under traffic %0d",
-        starved_pulses, answers_held, fills_held, resets_under_traffic);
+        "tb_l1_miss: starved waits %0d cycles %0d answers held %0d fills held %0d resets under traffic %0d",
+        starved_waits, starved_cycles, answers_held, fills_held, resets_under_traffic);
     $display("tb_l1_miss: cycles with every entry reserved %0d", cycles_all_used);
     if (allocs < 2000 || merges < 500 || answers < 2000 || installs < 500 || frees < 1000) begin
       fail("too little traffic reached the checks");
@@ -960,7 +962,7 @@ module tb_l1_miss;
       fail("install states not all reached");
     end
     if (merges_arrival_cycle == 0 || merges_after_arrival == 0 || full_entries == 0 || lookups_full == 0 ||
-        lookups_on_alloc == 0 || older_marked == 0 || marks_on_pending == 0 || starved_pulses == 0 ||
+        lookups_on_alloc == 0 || older_marked == 0 || marks_on_pending == 0 || starved_waits == 0 ||
         answers_held == 0 || fills_held == 0 || cycles_all_used == 0) begin
       fail("corner cases not reached");
     end

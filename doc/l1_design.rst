@@ -69,8 +69,12 @@ An SM operation directly behind a store is held one cycle when it is a load
 or a store, because the store writes a bank at P3 in the cycle in which the
 operation behind reads one (a hit read, a store read or a victim read-out of
 up to four banks) at P2. A fill that has waited ``FillWaitLimit`` cycles for
-its bank holds SM operations for one cycle. A fence blocks later operations
-until it reaches P3. Invalidations are never held.
+its bank raises ``fill_starved`` until its write is granted, and intake holds
+SM operations, from the cycle after, for as long as it is raised. A one-cycle
+hold was not enough, because it could fall on a cycle that intake already held
+behind a store, and a stream of stores to the fill's bank then kept the fill
+waiting for the whole stream. A fence blocks later operations until it
+reaches P3. Invalidations are never held.
 
 Miss entries and marks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -98,6 +102,8 @@ Unit ports
 ----------
 
 Every unit has ``clk_i`` and ``rst_ni`` and the parameter ``l1_cfg_t Cfg``.
+Units that carry a struct of the SM or slice channels also take it as a type
+parameter, with the package type as default, and the top passes its own.
 Arrays indexed by slice port have ``Cfg.SlicePorts`` elements. Set and way
 fields are sized for the large build and only their low bits are used in the
 small one. Each list below is the unit's port list after the clock and reset.
@@ -117,7 +123,7 @@ small one. Each list below is the unit's port list after the clock and reset.
    // entries and slots freed by the units
    input  logic miss_free_i, input logic store_free_i, input logic rsp_free_i,
    input  logic slot_free_i [SlicePorts],
-   // a fill waited FillWaitLimit cycles
+   // a fill has waited FillWaitLimit cycles, until its write is granted
    input  logic fill_starved_i,
    // counted request taken, and no counted request outstanding
    output logic counted_take_o, input logic outstanding_zero_i

@@ -72,6 +72,7 @@ void Bench::step() {
     else
       check_reset_outputs();
   } else if (powered_) {
+    if (probe_handshakes) probe();
     if (!ready_seen_ && top->sm_req_ready_o) {
       ready_seen_ = true;
       ready_cycle_ = cycle;
@@ -95,6 +96,60 @@ void Bench::step() {
   check_assertions();
   if (powered_ && rst_n_)
     for (auto& port : ports) port->after_edge();
+}
+
+void Bench::probe() {
+  probes++;
+  int ports_count = kL1.slice_ports;
+  bool ready = top->sm_req_ready_o;
+  bool rsp_valid = top->sm_rsp_valid_o;
+  std::vector<bool> req_valid, rsp_ready;
+  for (int port = 0; port < ports_count; port++) {
+    req_valid.push_back(top->req_valid_o[port]);
+    rsp_ready.push_back(top->rsp_ready_o[port]);
+  }
+
+  // sm request valid and payload
+  auto saved_request = top->sm_req_i;
+  top->sm_req_valid_i = !top->sm_req_valid_i;
+  for (int word = 0; word < 12; word++) top->sm_req_i[word] ^= static_cast<uint32_t>(rng.next());
+  top->eval();
+  if (top->sm_req_ready_o != ready) ERROR("sm_req_ready_o follows sm_req_valid_i or sm_req_i in the same cycle");
+  top->sm_req_valid_i = !top->sm_req_valid_i;
+  top->sm_req_i = saved_request;
+
+  // sm response ready
+  top->sm_rsp_ready_i = !top->sm_rsp_ready_i;
+  top->eval();
+  if (top->sm_rsp_valid_o != rsp_valid) ERROR("sm_rsp_valid_o follows sm_rsp_ready_i in the same cycle");
+  top->sm_rsp_ready_i = !top->sm_rsp_ready_i;
+
+  // slice request ready, then every slice output at once
+  for (int port = 0; port < ports_count; port++) top->req_ready_i[port] = !top->req_ready_i[port];
+  top->eval();
+  for (int port = 0; port < ports_count; port++)
+    if (top->req_valid_o[port] != req_valid[static_cast<size_t>(port)])
+      ERROR("req_valid_o[%d] follows req_ready_i in the same cycle", port);
+  for (int port = 0; port < ports_count; port++) top->req_ready_i[port] = !top->req_ready_i[port];
+  auto saved_rsp = top->rsp_i;
+  auto saved_inv = top->inv_i;
+  for (int port = 0; port < ports_count; port++) {
+    top->rsp_valid_i[port] = !top->rsp_valid_i[port];
+    top->inv_valid_i[port] = !top->inv_valid_i[port];
+    for (int word = 0; word < 10; word++) top->rsp_i[port][word] ^= static_cast<uint32_t>(rng.next());
+    top->inv_i[port] ^= rng.next() & ((uint64_t{1} << 46) - 1);
+  }
+  top->eval();
+  for (int port = 0; port < ports_count; port++)
+    if (top->rsp_ready_o[port] != rsp_ready[static_cast<size_t>(port)])
+      ERROR("rsp_ready_o[%d] follows a slice output in the same cycle", port);
+  for (int port = 0; port < ports_count; port++) {
+    top->rsp_valid_i[port] = !top->rsp_valid_i[port];
+    top->inv_valid_i[port] = !top->inv_valid_i[port];
+  }
+  top->rsp_i = saved_rsp;
+  top->inv_i = saved_inv;
+  top->eval();
 }
 
 void Bench::check_reset_outputs() {
@@ -219,6 +274,10 @@ void Bench::final_check() {
        (unsigned long long)fills, (unsigned long long)kept, (unsigned long long)late_fills);
   INFO("%llu requests accepted behind a waiting fence, %llu slice reads at most in flight",
        (unsigned long long)sm.behind_waiting_fence, (unsigned long long)max_reads_in_flight);
+  INFO("%llu invalidations met a read of their line, %llu came within four cycles of its fill, %llu hinted responses "
+       "arrived two epochs late, %llu cycles probed",
+       (unsigned long long)inv_meets_read, (unsigned long long)inv_near_fill, (unsigned long long)late_hints,
+       (unsigned long long)probes);
 }
 
 void Bench::measure(const std::string& name, double value, const std::string& relation, double target) {

@@ -153,6 +153,7 @@ class SlicePort {
   uint64_t reads = 0, writes = 0, atomics = 0, fills = 0, fills_kept = 0;
   uint64_t arrivals = 0, credits = 0, acks = 0;
   uint64_t reads_in_flight = 0, max_reads_in_flight = 0;
+  uint64_t inv_meets_read = 0, inv_near_fill = 0, late_hints = 0;
   int max_ack_latency = 0;
   int max_credit_hold = 0;
   uint64_t last_ack = 0;
@@ -332,6 +333,7 @@ class Bench {
   std::unordered_map<uint64_t, uint64_t> read_accepted, read_answered;
   std::unordered_map<uint64_t, uint64_t> fills_of;
   uint64_t reads_in_flight = 0, max_reads_in_flight = 0;
+  uint64_t inv_meets_read = 0, inv_near_fill = 0, late_hints = 0;
   void kill_tokens(uint64_t sector);
   void kill_all_tokens();
   uint64_t cycle = 0;
@@ -343,6 +345,9 @@ class Bench {
 
   void step();
   void run(uint64_t cycles);
+  // checks in every cycle that the ready and valid outputs ignore the inputs the specification names
+  bool probe_handshakes = false;
+  uint64_t probes = 0;
   bool run_until(const std::function<bool()>& done, uint64_t timeout, const char* what);
   void at(uint64_t when, std::function<void()> action) { events.emplace(when, std::move(action)); }
 
@@ -376,6 +381,7 @@ class Bench {
 
  private:
   void check_reset_outputs();
+  void probe();
 
   VerilatedContext* context_ = nullptr;
   bool rst_n_ = true;

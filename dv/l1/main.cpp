@@ -35,9 +35,15 @@ int main(int argc, char** argv) {
     } else if (!std::strcmp(argv[i], "--verbose"))
       Log::get().verbose = true;
   }
+  // a list may run one test on several seeds as NAME.N
+  std::string base = name;
+  size_t dot = base.rfind('.');
+  if (dot != std::string::npos && dot + 1 < base.size() &&
+      base.find_first_not_of("0123456789", dot + 1) == std::string::npos)
+    base = base.substr(0, dot);
   const TestCase* chosen = nullptr;
   for (auto& test : test_registry())
-    if (test.name == name) chosen = &test;
+    if (test.name == base) chosen = &test;
   if (!chosen) {
     std::printf("no test named '%s'\n", name.c_str());
     return 2;
@@ -63,7 +69,7 @@ int main(int argc, char** argv) {
     if (!folder || !*folder) {
       ERROR("coverage build run without BXW_COVERAGE_DIR");
     } else {
-      std::string path = std::string(folder) + "/" + kL1.name + "." + chosen->name + ".dat";
+      std::string path = std::string(folder) + "/" + kL1.name + "." + name + ".dat";
       bench.context()->coveragep()->write(path);
       if (FILE* file = std::fopen(path.c_str(), "r"))
         std::fclose(file);
@@ -76,7 +82,7 @@ int main(int argc, char** argv) {
   if (errors == bench.missed_targets()) bench.print_measurements();
   std::printf("TEST %s %s seed %llu %s: %d errors, %llu cycles, %llu loads, %llu stores, %llu atomics and %llu fences "
               "checked\n",
-              chosen->name.c_str(), kL1.name, (unsigned long long)seed, errors ? "FAIL" : "PASS", errors,
+              name.c_str(), kL1.name, (unsigned long long)seed, errors ? "FAIL" : "PASS", errors,
               (unsigned long long)bench.cycle, (unsigned long long)bench.sm.loads_checked,
               (unsigned long long)bench.sm.stores_checked, (unsigned long long)bench.sm.atomics_checked,
               (unsigned long long)bench.sm.fences_checked);

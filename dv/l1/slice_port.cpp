@@ -205,7 +205,10 @@ void SlicePort::sample() {
       if (rsp.status != kStatusOk) {
         record.error_read = cycle;
         record.error_seen = true;
-      } else if (rsp.hint && epoch < rsp.epoch + 2) {
+      } else if (rsp.hint && epoch >= rsp.epoch + 2) {
+        bench_.late_hints++;
+        bench_.kill_tokens(presented_.sector);
+      } else if (rsp.hint) {
         Token token;
         token.alive = true;
         token.epoch = rsp.epoch;
@@ -285,7 +288,16 @@ void SlicePort::sample() {
     link_credits--;
     arrivals++;
     arrival_cycles.push_back(cycle);
-    for (int sector = 0; sector < kSectors; sector++) bench_.kill_tokens(job.line * 4 + sector);
+    for (int sector = 0; sector < kSectors; sector++) {
+      uint64_t address = job.line * 4 + static_cast<uint64_t>(sector);
+      bench_.kill_tokens(address);
+      auto answered = bench_.read_answered.find(address);
+      if (answered != bench_.read_answered.end() && answered->second + 4 >= cycle) bench_.inv_near_fill++;
+    }
+    bool meets = presenting_ && presented_.kind == kReqRead && (presented_.sector >> 2) == job.line;
+    for (auto& held : held_) meets = meets || (held.kind == kReqRead && (held.sector >> 2) == job.line);
+    for (auto& waiting : pending_) meets = meets || (waiting.req.kind == kReqRead && line_of(waiting.req.addr) == job.line);
+    if (meets) bench_.inv_meets_read++;
     DEBUG("port %d: invalidation of line %llx job %d", index_, (unsigned long long)job.line, job.index);
   }
 }

@@ -432,6 +432,18 @@ void SmSide::check_load(SmOp& op, const SmResponse& response) {
       break;
     }
   const char* floor_reason = "last acquire";
+  // a gpu-scope load that hit read a tracked copy, which no store acknowledged before the load is newer than;
+  // a load that merged was answered from a read response that arrived after it was accepted
+  auto answered = bench_.read_answered.find(sector);
+  bool hit = answered == bench_.read_answered.end() || answered->second < op.accepted;
+  if (request.scope == kScopeGpu && hit) {
+    for (int index = static_cast<int>(versions.size()) - 1; index > low; index--)
+      if (versions[index].visible <= op.accepted && versions[index].op < 0) {
+        low = index;
+        floor_reason = "stores acknowledged before a gpu-scope hit";
+        break;
+      }
+  }
   if (system && memory.performed_by(sector, op.accepted) > low) {
     low = memory.performed_by(sector, op.accepted);
     floor_reason = "slice at acceptance";

@@ -7,6 +7,7 @@ struct Mix {
   int sets = 4;
   int lines_per_set = 6;
   uint64_t cycles = 6000;
+  uint64_t min_loads = 300;
 };
 
 void run_mix(Bench& bench, const Mix& mix) {
@@ -24,7 +25,7 @@ void run_mix(Bench& bench, const Mix& mix) {
   INFO("random run: %llu responses, %llu invalidations, %llu victim fills, %llu load errors",
        (unsigned long long)bench.sm.responses, (unsigned long long)arrivals, (unsigned long long)fills,
        (unsigned long long)bench.sm.load_errors_seen);
-  if (bench.sm.loads_checked < mix.cycles / 20) ERROR("only %llu loads checked", (unsigned long long)bench.sm.loads_checked);
+  if (bench.sm.loads_checked < mix.min_loads) ERROR("only %llu loads checked", (unsigned long long)bench.sm.loads_checked);
 }
 
 void other_writers(Bench& bench, double scale) {
@@ -46,6 +47,7 @@ L1_TEST(l1_random_init) {
   other_writers(bench, 1.0);
   Mix mix;
   mix.cycles = 2000;
+  mix.min_loads = 150;
   run_mix(bench, mix);
   run_mix(bench, mix);
 }
@@ -67,7 +69,8 @@ L1_TEST(l1_random_untracked) {
 L1_TEST(l1_random_hinted) {
   other_writers(bench, 1.0);
   bench.slice.delivery = kDeliverHinted;
-  bench.slice.epoch_cycles = 40;
+  bench.slice.epoch_cycles = 30;
+  bench.slice.latency_max = 90;
   Mix mix;
   mix.sets = 2;
   mix.lines_per_set = 8;
@@ -96,11 +99,22 @@ L1_TEST(l1_random_invalidations) {
 
 L1_TEST(l1_random_backpressure) {
   other_writers(bench, 1.0);
+  bench.probe_handshakes = true;
   bench.slice.req_ready = 0.3;
   bench.slice.rsp_rate = 0.3;
   bench.sm.settings.rsp_ready = 0.3;
   bench.sm.settings.rate = 1.0;
   run_mix(bench, {});
+}
+
+L1_TEST(l1_handshake_probe) {
+  other_writers(bench, 2.0);
+  bench.probe_handshakes = true;
+  bench.slice.req_ready = 0.6;
+  bench.sm.settings.rsp_ready = 0.6;
+  Mix mix;
+  mix.cycles = 3000;
+  run_mix(bench, mix);
 }
 
 L1_TEST(l1_random_conflict) {
@@ -109,6 +123,40 @@ L1_TEST(l1_random_conflict) {
   Mix mix;
   mix.sets = 1;
   mix.lines_per_set = 9;
+  run_mix(bench, mix);
+}
+
+L1_TEST(l1_random_dense) {
+  other_writers(bench, 4.0);
+  bench.slice.meet_rate = 0.5;
+  bench.slice.latency_min = 1;
+  bench.slice.latency_max = 4;
+  bench.slice.perform_max = 2;
+  bench.slice.read_error = 0.02;
+  bench.slice.write_error = 0.02;
+  bench.slice.epoch_cycles = 60;
+  bench.sm.settings.rate = 1.0;
+  bench.sm.settings.rsp_ready = 0.9;
+  Mix mix;
+  mix.sets = 2;
+  mix.lines_per_set = 5;
+  run_mix(bench, mix);
+}
+
+L1_TEST(l1_random_slow) {
+  other_writers(bench, 1.0);
+  bench.slice.latency_min = 40;
+  bench.slice.latency_max = 220;
+  bench.slice.perform_max = 30;
+  bench.slice.epoch_cycles = 150;
+  bench.sm.settings.rate = 1.0;
+  bench.sm.settings.max_outstanding = 160;
+  bench.sm.settings.acquire = 1;
+  bench.sm.settings.acq_rel = 0;
+  Mix mix;
+  mix.sets = 16;
+  mix.lines_per_set = 5;
+  mix.cycles = 8000;
   run_mix(bench, mix);
 }
 
@@ -122,6 +170,7 @@ L1_TEST(l1_random_long) {
   mix.sets = 8;
   mix.lines_per_set = 5;
   mix.cycles = 30000;
+  mix.min_loads = 2000;
   run_mix(bench, mix);
 }
 

@@ -106,6 +106,9 @@ module bxw_l1_miss
   logic    [         Slots-1:0] slot_answered_q;
   logic    [   MissIdWidth-1:0] slot_entry_q     [  Slots];
   rsp_t                         slot_rsp_q       [  Slots];
+  logic    [   PortIdWidth-1:0] slot_port_q      [  Slots];
+  logic    [    EpochWidth-1:0] slot_epoch_next_q[  Slots];
+  logic    [         Slots-1:0] slot_fresh;
   logic    [   SlotIdWidth-1:0] tail_q;
   logic    [   SlotIdWidth-1:0] head_q;
   logic    [   SlotIdWidth-1:0] install_ptr_q;
@@ -131,7 +134,6 @@ module bxw_l1_miss
   logic                         install_granted;
   logic                         install_done;
   logic                         hint_fresh;
-  logic    [    EpochWidth-1:0] install_age;
   logic    [     WaitWidth-1:0] wait_q;
 
   // answers
@@ -326,8 +328,10 @@ module bxw_l1_miss
 
   always_ff @(posedge clk_i) begin
     if (fill_take) begin
-      slot_entry_q[tail_q] <= fill_entry;
-      slot_rsp_q[tail_q]   <= fill_taken;
+      slot_entry_q[tail_q]      <= fill_entry;
+      slot_rsp_q[tail_q]        <= fill_taken;
+      slot_port_q[tail_q]       <= fill_port;
+      slot_epoch_next_q[tail_q] <= fill_taken.epoch + 1'b1;
     end
   end
 
@@ -354,8 +358,14 @@ module bxw_l1_miss
   assign fill_write_o.data = slot_rsp_q[install_ptr_q].data;
 
   // a hint older than the epoch before the current one installs untracked
-  assign install_age = epoch_i[slice_q[install_entry][PortIdWidth-1:0]] - slot_rsp_q[install_ptr_q].epoch;
-  assign hint_fresh = install_age < EpochWidth'(2);
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_fresh
+    logic [EpochWidth-1:0] current;
+
+    assign current = epoch_i[slot_port_q[slot]];
+    assign slot_fresh[slot] = current == slot_rsp_q[slot].epoch || current == slot_epoch_next_q[slot];
+  end
+
+  assign hint_fresh = slot_fresh[install_ptr_q];
 
   assign install_o.valid = install_granted;
   assign install_o.set = MaxL1SetWidth'(set_q[install_entry]);

@@ -402,16 +402,25 @@ module bxw_l1_top
       inv_credit_o[port] |-> credit_owed_q[port] != '0)
     else $error("bxw_l1_top: credit returned beyond invalidations received on port %0d", port);
 
-    // the slice handshakes
-    req_t port_req;
+    // the slice handshake, with the offered request kept in flops
+    logic req_stalled_q;
+    req_t req_offered_q;
 
-    assign port_req = req_o[port];
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        req_stalled_q <= 1'b0;
+      end else begin
+        req_stalled_q <= req_valid_o[port] && !req_ready_i[port];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      req_offered_q <= req_o[port];
+    end
 
     req_held_until_ready :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-      req_valid_o[port] && !req_ready_i[port] |=> req_valid_o[port] && $stable(
-        port_req
-    ))
+      req_stalled_q |-> req_valid_o[port] && req_o[port] == req_offered_q)
     else $error("bxw_l1_top: request withdrawn on port %0d", port);
   end
 
@@ -441,11 +450,24 @@ module bxw_l1_top
   assert property (@(posedge clk_i) disable iff (!rst_n) sm_rsp_valid_o |-> sm_open_q != '0)
   else $error("bxw_l1_top: sm response without an open request");
 
+  logic    sm_rsp_stalled_q;
+  sm_rsp_t sm_rsp_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sm_rsp_stalled_q <= 1'b0;
+    end else begin
+      sm_rsp_stalled_q <= sm_rsp_valid_o && !sm_rsp_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sm_rsp_offered_q <= sm_rsp_o;
+  end
+
   sm_rsp_held_until_ready :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    sm_rsp_valid_o && !sm_rsp_ready_i |=> sm_rsp_valid_o && $stable(
-      sm_rsp_o
-  ))
+    sm_rsp_stalled_q |-> sm_rsp_valid_o && sm_rsp_o == sm_rsp_offered_q)
   else $error("bxw_l1_top: sm response withdrawn before it was taken");
 `endif
 

@@ -198,6 +198,7 @@ struct SmSettings {
   int reserved = 1;
   int bad_atomic = 1;
   double zero_mask = 0.02;
+  int only_sector = -1;
 };
 
 struct SmOp {

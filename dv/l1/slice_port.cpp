@@ -198,6 +198,8 @@ void SlicePort::sample() {
     presenting_ = false;
     bench_.slice_tags.erase(presented_.rsp.tag);
     const Response& rsp = presented_.rsp;
+    DEBUG("port %d: answered %s tag %d %s%s%s", index_, rsp_kind_name(rsp.kind), rsp.tag, status_name(rsp.status),
+          rsp.tracked ? " tracked" : "", rsp.hint ? " hinted" : "");
     if (presented_.kind == kReqRead) {
       reads_in_flight--;
       bench_.read_answered[presented_.sector] = cycle;
@@ -363,6 +365,8 @@ void SlicePort::accept(const Request& request) {
       break;
   }
   if (pending.op >= 0) bench_.sm.ops[pending.op].fate = pending.fail ? 1 : 0;
+  DEBUG("port %d: accepted %s %s tag %d addr %llx%s", index_, scope_name(request.scope), req_kind_name(request.kind),
+        request.tag, (unsigned long long)request.addr, pending.fail ? ", to fail" : "");
 
   // requests of one line are performed in acceptance order
   pending.perform_at = bench_.cycle + static_cast<uint64_t>(rng.range(0, settings.fixed_latency ? 0 : settings.perform_max));

@@ -47,7 +47,8 @@ SmRequest SmSide::random_request() {
   const SmSettings& s = settings;
   SmRequest request;
   uint64_t line = lines[static_cast<size_t>(rng.range(0, static_cast<int64_t>(lines.size()) - 1))];
-  request.addr = line * kLineBytes + static_cast<uint64_t>(rng.range(0, 3)) * kSectorBytes;
+  int sector = s.only_sector >= 0 ? s.only_sector : static_cast<int>(rng.range(0, 3));
+  request.addr = line * kLineBytes + static_cast<uint64_t>(sector) * kSectorBytes;
   int total = s.load_cta + s.load_gpu + s.load_system + s.store + s.atomic + s.acquire + s.release + s.acq_rel;
   int pick = static_cast<int>(rng.range(0, total - 1));
   auto take = [&](int weight) {
@@ -93,6 +94,7 @@ SmRequest SmSide::random_request() {
     request.scope = static_cast<int>(rng.range(0, 2));
   }
   if (rng.range(0, 99) < s.reserved) request.scope = kScopeRsvd;
+  if (rng.range(0, 199) < s.reserved) request.kind = static_cast<int>(rng.range(6, 7));
   if (request.kind == kAtomic && rng.range(0, 99) < s.bad_atomic) {
     switch (rng.range(0, 3)) {
       case 0: request.addr |= 2; break;
@@ -320,6 +322,7 @@ void SmSide::answer(const SmResponse& response) {
     return;
   }
   int id = found->second;
+  DEBUG("sm: answered tag %d %s", response.tag, status_name(response.status));
   outstanding_.erase(found);
   tag_busy_[response.tag] = false;
   SmOp& op = ops[id];

@@ -515,3 +515,53 @@ L1_TEST(l1_race_port_backpressure) {
     finish_round(bench);
   }
 }
+
+L1_TEST(l1_race_merge_after_response) {
+  boot(bench);
+  quiet_slice(bench);
+  bench.slice.delivery = kDeliverTracked;
+  std::vector<uint64_t> resident_lines;
+  for (int i = 0; i < 32; i++) resident_lines.push_back(fresh_line(bench));
+  warm(bench, resident_lines);
+  bench.slice.fixed_latency = true;
+  bench.slice.fixed = 12;
+  for (int variant = 0; variant < 4; variant++)
+    for (int after = -3; after <= 4; after++)
+      for (int fail = 0; fail < 2; fail++) {
+        uint64_t line = fresh_line(bench, 0);
+        uint64_t sector = sector_of(addr_of(line, 1));
+        bench.slice.read_error = fail ? 1.0 : 0.0;
+        bench.sm.issue(load_of(addr_of(line, 1), kScopeGpu));
+        // other fills arrive with the first, or the sm holds its responses around it
+        if (variant == 1)
+          for (int port = 1; port < kL1.slice_ports; port++) bench.sm.issue(load_of(addr_of(fresh_line(bench, port), 0)));
+        auto second = std::make_shared<int>(-1);
+        after_read(bench, sector, 11 + after, [&bench, line, second] {
+          bench.slice.read_error = 0.0;
+          *second = bench.sm.issue(load_of(addr_of(line, 1), kScopeCta));
+        });
+        if (variant == 2) {
+          after_read(bench, sector, 9, [&bench] { bench.sm.hold_rsp = true; });
+          after_read(bench, sector, 18, [&bench] { bench.sm.hold_rsp = false; });
+        }
+        // hits to the bank of the sector, so that fills ahead of the response wait for it
+        if (variant == 3) {
+          bench.sm.issue(load_of(addr_of(fresh_line(bench, 0), 1)));
+          bench.sm.lines = resident_lines;
+          bench.sm.settings = SmSettings();
+          bench.sm.settings.load_gpu = bench.sm.settings.load_system = bench.sm.settings.store = 0;
+          bench.sm.settings.atomic = bench.sm.settings.acquire = bench.sm.settings.release = 0;
+          bench.sm.settings.acq_rel = bench.sm.settings.reserved = bench.sm.settings.bad_atomic = 0;
+          bench.sm.settings.rate = 1.0;
+          bench.sm.settings.rsp_ready = 1.0;
+          bench.sm.settings.only_sector = 1;
+          bench.sm.traffic = true;
+        }
+        bench.run_until([&] { return *second >= 0; }, 200, "the second load");
+        bench.run(12);
+        bench.sm.traffic = false;
+        finish_round(bench);
+        bench.sm.hold_rsp = false;
+        bench.slice.read_error = 0.0;
+      }
+}

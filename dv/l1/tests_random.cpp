@@ -160,6 +160,37 @@ L1_TEST(l1_random_slow) {
   run_mix(bench, mix);
 }
 
+// every setting drawn from the seed
+L1_TEST(l1_random_sweep) {
+  Rng& rng = bench.rng;
+  other_writers(bench, static_cast<double>(rng.range(0, 60)) / 10.0);
+  bench.slice.meet_rate = static_cast<double>(rng.range(0, 60)) / 100.0;
+  bench.slice.req_ready = static_cast<double>(rng.range(2, 10)) / 10.0;
+  bench.slice.rsp_rate = static_cast<double>(rng.range(2, 10)) / 10.0;
+  bench.slice.latency_min = static_cast<int>(rng.range(1, 30));
+  bench.slice.latency_max = bench.slice.latency_min + static_cast<int>(rng.range(0, 120));
+  bench.slice.perform_max = static_cast<int>(rng.range(0, 20));
+  bench.slice.delivery = static_cast<int>(rng.range(0, 3));
+  bench.slice.epoch_cycles = rng.chance(0.5) ? static_cast<int>(rng.range(8, 200)) : 4096;
+  double errors = rng.chance(0.5) ? static_cast<double>(rng.range(0, 8)) / 100.0 : 0.0;
+  bench.slice.read_error = bench.slice.write_error = bench.slice.atomic_error = errors;
+  bench.slice.inv_pace = static_cast<double>(rng.range(3, 10)) / 10.0;
+  bench.sm.settings.rate = static_cast<double>(rng.range(3, 10)) / 10.0;
+  bench.sm.settings.rsp_ready = static_cast<double>(rng.range(2, 10)) / 10.0;
+  bench.sm.settings.max_outstanding = static_cast<int>(rng.range(4, 200));
+  bench.sm.settings.store = static_cast<int>(rng.range(0, 40));
+  bench.sm.settings.atomic = static_cast<int>(rng.range(0, 20));
+  bench.sm.settings.acquire = static_cast<int>(rng.range(0, 8));
+  bench.sm.settings.release = static_cast<int>(rng.range(0, 4));
+  bench.probe_handshakes = rng.chance(0.2);
+  Mix mix;
+  mix.sets = static_cast<int>(rng.range(1, 12));
+  mix.lines_per_set = static_cast<int>(rng.range(1, 9));
+  mix.cycles = 5000;
+  mix.min_loads = 100;
+  run_mix(bench, mix);
+}
+
 L1_TEST(l1_random_long) {
   other_writers(bench, 1.5);
   bench.slice.read_error = 0.01;

@@ -142,7 +142,10 @@ L1_TEST(l1_review_victim_epoch) {
     fills_checked += fills;
     INFO("round %d: %llu victim fills sent after %llu epoch advances", round, (unsigned long long)fills,
          (unsigned long long)(held.epoch - epoch));
-    if (fills == 0) ERROR("no victim fill left the buffer after the eviction of a hinted line");
+    // the evicted line held four hinted sectors and the buffer was empty, so all four are kept and sent
+    if (fills != static_cast<uint64_t>(kL1.victim_entries))
+      ERROR("%llu victim fills left the buffer after the eviction of a line with four hinted sectors",
+            (unsigned long long)fills);
     if (held.fills_kept != kept_before) ERROR("the slice kept a victim fill that waited four epoch advances");
     bench.slice.epoch_cycles = 4096;
 

@@ -50,11 +50,11 @@ L1_RUNNER = python3 dv/run_tests.py --known $(L1_KNOWN) --jobs $(L1_JOBS) --logs
 
 test-l1:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j2 L1_JOBS=1 l1-binaries || true
-	@$(L1_RUNNER) --build large=$(L1_LARGE_BIN) --build small=$(L1_SMALL_BIN)
+	@$(L1_RUNNER) --build l1_large=$(L1_LARGE_BIN) --build l1_small=$(L1_SMALL_BIN)
 
 test-l1-large test-l1-small: test-l1-%:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory $(L1_BUILD)/$*/Vbxw_l1_tb || true
-	@$(L1_RUNNER) --build $*=$(L1_BUILD)/$*/Vbxw_l1_tb
+	@$(L1_RUNNER) --build l1_$*=$(L1_BUILD)/$*/Vbxw_l1_tb
 
 # the same harness under plain verilator, for coverage builds
 test-l1-verilator:

@@ -525,21 +525,31 @@ L1_TEST(l1_race_merge_after_response) {
   warm(bench, resident_lines);
   bench.slice.fixed_latency = true;
   bench.slice.fixed = 12;
-  for (int variant = 0; variant < 4; variant++)
+  for (int variant = 0; variant < 5; variant++)
     for (int after = -3; after <= 4; after++)
       for (int fail = 0; fail < 2; fail++) {
         uint64_t line = fresh_line(bench, 0);
         uint64_t sector = sector_of(addr_of(line, 1));
         bench.slice.read_error = fail ? 1.0 : 0.0;
-        bench.sm.issue(load_of(addr_of(line, 1), kScopeGpu));
+        bench.slice.delivery = variant == 4 ? kDeliverUntracked : kDeliverTracked;
+        bench.sm.issue(load_of(addr_of(line, 1), variant == 4 ? kScopeCta : kScopeGpu));
         // other fills arrive with the first, or the sm holds its responses around it
         if (variant == 1)
           for (int port = 1; port < kL1.slice_ports; port++) bench.sm.issue(load_of(addr_of(fresh_line(bench, port), 0)));
         auto second = std::make_shared<int>(-1);
-        after_read(bench, sector, 11 + after, [&bench, line, second] {
+        int scope = variant == 4 ? kScopeGpu : kScopeCta;
+        after_read(bench, sector, 11 + after, [&bench, line, second, scope] {
           bench.slice.read_error = 0.0;
-          *second = bench.sm.issue(load_of(addr_of(line, 1), kScopeCta));
+          *second = bench.sm.issue(load_of(addr_of(line, 1), scope));
         });
+        // a gpu-scope load behind a cta-scope load whose untracked answer waits at a held response port
+        if (variant == 4) {
+          after_read(bench, sector, 8, [&bench, line] {
+            bench.sm.hold_rsp = true;
+            port_of(bench, line).foreign_write(line, 1);
+          });
+          after_read(bench, sector, 40, [&bench] { bench.sm.hold_rsp = false; });
+        }
         if (variant == 2) {
           after_read(bench, sector, 9, [&bench] { bench.sm.hold_rsp = true; });
           after_read(bench, sector, 18, [&bench] { bench.sm.hold_rsp = false; });
@@ -558,7 +568,7 @@ L1_TEST(l1_race_merge_after_response) {
           bench.sm.traffic = true;
         }
         bench.run_until([&] { return *second >= 0; }, 200, "the second load");
-        bench.run(12);
+        bench.run(40);
         bench.sm.traffic = false;
         finish_round(bench);
         bench.sm.hold_rsp = false;

@@ -98,6 +98,18 @@ that the pipeline reads at P1 already counts the allocation and merge that
 P2 presents in the same cycle. A frame is locked while it has a live unmarked
 installing entry, and the lookup reports the locked ways of the set.
 
+A fill requests its bank write only for an entry that is unmarked and
+installing. The fill of any other entry answers its loads from the fill buffer
+and never writes the bank, because by then the sector can hold a newer copy (a
+store's merge or the fill of a newer entry). A mark that arrives in the cycle
+of a granted bank write cancels only the state install.
+
+The first answer of an entry comes at the earliest in the cycle after its
+install or skip, and the entry frees only after the answer of every load
+merged into it. A load matched at P1 while the fill had not arrived merges at
+P2 one cycle later, which can be the cycle of the install or skip, and it must
+still be answered.
+
 Unit ports
 ----------
 

@@ -532,6 +532,12 @@ answers the loads of that read, once, and is not kept.
        Both loads then return the same data and status. Otherwise a new read
        is sent, and the older reads of the sector no longer install. The
        responses are given in a free order. System-scope loads never merge.
+   * - Load that merges into a read whose response arrives in the same cycle
+     - The load is answered once, with the data of that read.
+   * - Two reads of one sector whose responses return out of order
+     - Only the newest read can install. The data of an older read answers
+       its own loads and never replaces the copy, even when the newer read
+       has already installed it.
    * - Load and a miss of the same line just ahead of it
      - A load behind a miss that evicts its line finds the line absent, and a
        load behind a miss that allocates its line finds the frame allocated.

@@ -611,3 +611,171 @@ line, and every replay carries its reason. T1 has no register, and the order
 compares are placed as in the RTL (Replay queue). With them the model finds
 no counterexample, and it needs no compare that the microarchitecture does
 not state. The model has one replay queue where the RTL has two.
+
+SM L1 pipeline model
+--------------------
+
+``model/l1_pipeline.m`` steps the SM L1 pipeline (SM L1 design, Pipeline) one
+clock edge at a time for one set with one way. Line 0 has two sectors, and the
+second run adds line 1, which maps to the same set, so that a miss on either
+line evicts the other. The model contains:
+
+* the intake register, which takes an SM request when it is empty or its
+  operation enters P0, blocks behind a fence until the fence reaches P3, holds
+  a GPU-scope acquire until every earlier load, store and atomic has been
+  answered, holds a load or store directly behind a store for one cycle, and
+  presents an operation only while a miss entry, the store entry and a slot of
+  the request queue are free, counting the reservations of the operations at
+  P1 and P2;
+* P0, which takes the buffered invalidation ahead of the SM operation and reads
+  the tag RAM, and a tag RAM that returns the old word when it is read and
+  written on the same edge;
+* P1, with the tag compare on the word forwarded from P2, then from P3, then
+  from the RAM, the sector state read from flops, the hit decision by scope,
+  the merge lookup that counts the allocation made at P2 in the same cycle,
+  frame allocation with the way locked by a live unmarked installing entry or
+  by the allocation at P2, and the marks and drops of invalidations, stores,
+  atomics and acquires;
+* P2, with the bank read, the allocation of a miss entry or the merge into
+  one, the mark that a new entry puts on the older entries of its sector, the
+  push into the in-order request queue and the tag RAM write, and P3, with the
+  store's bank write, the hit responses, the acknowledge and the completion of
+  the fence;
+* miss entries with line, sector, install, mark, merged loads, fill phase and
+  answers, one answer per cycle from the cycle after the install or skip;
+* the fill path, in which a read response waits for a cycle in which P2 and P3
+  leave its bank free and may wait any number of cycles longer, writes the
+  bank only for an unmarked installing entry, and loses its install to a mark
+  that arrives in the cycle of the write;
+* an invalidation buffer of one entry and one link credit, acknowledged at P3,
+  with the credit returned in the next cycle.
+
+The slices are an environment that follows the slice's specification for this
+L1. It holds a version per sector of line 0 in the slice's order, whether the
+L1 is a sharer, and one invalidation job. A read is performed when it leaves
+the request queue and returns the current version. It is delivered untracked
+at system scope, untracked and held until the job completes while the job is
+live, tracked while the L1 is a sharer, and tracked or untracked otherwise, and
+in the first run it may fail. A write by another SM makes the job live when the
+L1 is a sharer and is then acknowledged when the job completes, and it is
+acknowledged at once otherwise. The L1's own stores and atomics are performed
+in queue order and acknowledged after the job when one is live. Responses reach
+the L1 in any order and after any delay. Line 1 is never written.
+
+A copy holds its line, its version and the newest own store whose bytes it
+holds on top of that version. When the slice performs that store, the copy
+takes the store's version.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Form
+   * - A tracked copy of line 0 holds the current version, or an invalidation
+       of the line is still to be applied (not sent or buffered), or a store
+       merge of the sector is at P2 or P3
+     - Invariant
+   * - A tracked copy is never older than an acknowledged write (and so than
+       the newest write whose invalidation the L1 has acknowledged)
+     - Invariant
+   * - A valid sector holds data of its frame's line, the tag compare at P1
+       agrees with the frame, and a fill installs only into a frame of its
+       line
+     - Invariant and assertions
+   * - Every load returns data of its line. A CTA- or GPU-scope load is not
+       older than the writes acknowledged when its SM's last acquire was
+       accepted, a system-scope load not older than the writes acknowledged
+       when it was accepted, and a GPU-scope load not older than any GPU-scope
+       load of the sector answered before it was accepted. Every load sees
+       the SM's earlier stores and atomics to its sector
+     - Assertions at every hit and answer
+   * - Every invalidation is applied once and acknowledged once, and the one
+       credit is held by the slice, the buffer or the return
+     - Assertions and invariants
+   * - Every request is answered once, no load merges into a freed or full
+       entry, and no entry, store table or request queue overflows
+     - Assertions
+   * - From every state, a state is reachable in which every request has been
+       answered, the invalidation has been acknowledged and every miss entry
+       is free
+     - Liveness
+
+Cover points show that the runs reach the races: tag words forwarded from P2
+and from P3, a merge into the entry allocated in the same cycle, an
+outstanding read marked, an entry marked in the cycle of its allocation, a
+newer read marking an older one, a marked tracked fill not installed, an
+install lost to a mark in the same cycle, a fill waiting for its bank, a store
+updating a tracked copy, an acquire dropping an untracked copy, a CTA-scope
+load hitting an untracked copy and, with two lines, a miss whose only way is
+locked. A cover that is never hit fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - ``l1-pipeline``
+     - ``l1-pipeline-evict``
+   * - Lines, sectors, ways
+     - 1, 2, 1
+     - 2, 2, 1
+   * - SM requests in a run
+     - 3
+     - 3
+   * - Request kinds
+     - Loads of every scope, stores, atomics, GPU-scope acquires
+     - CTA- and GPU-scope loads, stores, GPU-scope acquires
+   * - Writes by other SMs, failed reads
+     - 1, yes
+     - 1, no
+   * - Miss entries, loads per entry, store entries, request queue
+     - 2, 2, 1, 2
+     - 2, 2, 1, 2
+   * - Invalidation buffer, link credits
+     - 1, 1
+     - 1, 1
+
+The sectors are a scalarset, so the verifier keeps one state of each pair that
+differs only by swapping the two sectors. Line 1 takes only loads.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* One set of one way, so tree-PLRU and the choice among unlocked ways are not
+  exercised. A line is either in the way or absent.
+* Hinted sectors, epochs, hint expiry and the victim read-out. A hinted
+  sector behaves as an untracked one for every load, store, atomic and
+  acquire, which is all that the checks here depend on.
+* Store and atomic errors and the error drop of a store's sector, releases,
+  CTA-scope acquires, acquire-releases and requests answered with
+  ``StatusBadRequest``.
+* One slice port. The round robin over ports, the SM request after every
+  ``InvBurst`` invalidations and the intake hold of a starved fill are not
+  modelled; the free delay of a fill stands for the bank arbitration.
+* The SM response queue. A response counts as transferred when it is given.
+* Each run has one write by another SM, so at most one invalidation is live
+  and a second write never joins a live job. A one-off run with two writes and
+  without atomics, system-scope loads and failed reads covers that (Results).
+* The rule that an acquire or release waits for earlier responses protects
+  the view of other SMs, which the model does not have. The system harness's
+  litmus programs cover it.
+
+Decisions made in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These choices were made where the design was silent, and the first two are now
+rules of the SM L1 design (Miss entries and marks).
+
+* The first answer of a miss entry comes in the cycle after its install or
+  skip at the earliest, so that a load that P1 matched to the entry before its
+  fill arrived is still answered (case 1 below).
+* A fill writes the bank only for an unmarked installing entry. A mark that
+  arrives in the cycle of a granted write cancels the state install only, and
+  that write is harmless (case 2 below).
+* The sector state read at P1 does not see an install made on the same edge,
+  and P1 takes effect at the end of its cycle, so the operation behind sees it.
+* A fill whose entry is marked, or was allocated without install, is skipped
+  in the cycle after its response arrives. Fills whose banks are free are
+  granted in entry order.
+* The tag RAM is not reset. It starts with line 0's tag under an invalid frame.
+* The floors of a load are taken on the edge of its acceptance, before the
+  answers and acknowledges of that edge.

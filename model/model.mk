@@ -40,6 +40,17 @@ pipeline-replays_SOURCE := pipeline.m
 pipeline-replays_EDIT := $(pipeline_EDIT) \
                          -e 's/^  REPLAYS : 2;/  REPLAYS : 3;/'
 
+# SM L1 pipeline: one line with every request kind, then two lines in one way
+MODEL_RUNS += l1-pipeline l1-pipeline-evict
+
+l1-pipeline_SOURCE := l1_pipeline.m
+l1-pipeline_EDIT := -e '/cover .*"miss with its only way locked"/d'
+l1-pipeline-evict_SOURCE := l1_pipeline.m
+l1-pipeline-evict_EDIT := -e 's/^  LINES : 1;/  LINES : 2;/' \
+                          -e 's/^  ATOMICS : true;/  ATOMICS : false;/' \
+                          -e 's/^  SYSTEM_LOADS : true;/  SYSTEM_LOADS : false;/' \
+                          -e 's/^  READ_ERRORS : true;/  READ_ERRORS : false;/'
+
 define model_rules
 $(MODEL_BUILD)/$(1).m: $(MODEL_DIR)/$($(1)_SOURCE) $(MODEL_DIR)/model.mk
 	@mkdir -p $(MODEL_BUILD)

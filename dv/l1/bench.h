@@ -302,7 +302,9 @@ class SmSide {
   std::vector<bool> tag_busy_ = std::vector<bool>(kMaxTags, false);
   std::unordered_map<uint64_t, std::vector<int>> own_writes_;
   std::unordered_map<uint64_t, std::vector<LoadRecord>> gpu_loads_;
-  std::unordered_map<uint64_t, int> loads_out_;
+  // outstanding loads by sector and scope, as operation ids
+  std::unordered_map<uint64_t, std::set<int>> loads_out_;
+  std::unordered_map<uint64_t, int> last_sent_write_;
   std::map<uint64_t, std::deque<int>> expected_writes_;
   std::map<int, std::deque<int>> slice_tag_ops_;
 };

@@ -16,6 +16,7 @@ void SmSide::reset() {
   outstanding_.clear();
   tag_busy_.assign(kMaxTags, false);
   loads_out_.clear();
+  last_sent_write_.clear();
   expected_writes_.clear();
   gpu_loads_.clear();
   open_fence = -1;
@@ -200,7 +201,7 @@ void SmSide::accepted(int id) {
   }
   switch (request.kind) {
     case kLoad:
-      loads_out_[sector * 4 + static_cast<uint64_t>(request.scope)]++;
+      loads_out_[sector * 4 + static_cast<uint64_t>(request.scope)].insert(id);
       open_accesses_.insert(op.seq);
       break;
     case kStore:
@@ -230,14 +231,33 @@ void SmSide::accepted(int id) {
 
 bool SmSide::load_outstanding(uint64_t sector, int scope) const {
   auto found = loads_out_.find(sector * 4 + static_cast<uint64_t>(scope));
-  return found != loads_out_.end() && found->second > 0;
+  return found != loads_out_.end() && !found->second.empty();
 }
 
 void SmSide::check_read_request(int port, const Request& request) {
   uint64_t sector = sector_of(request.addr);
-  if (request.scope <= kScopeSystem && !load_outstanding(sector, request.scope))
+  if (request.scope > kScopeSystem) return;
+  if (!load_outstanding(sector, request.scope)) {
     ERROR("port %d: %s read of sector %llx with no %s load of it outstanding", port, scope_name(request.scope),
           (unsigned long long)sector, scope_name(request.scope));
+    return;
+  }
+  // requests of a line leave in acceptance order, so a read behind a write serves a load accepted after it, and a
+  // load behind a waiting fence sends nothing until the fence takes effect
+  auto written = last_sent_write_.find(line_of(request.addr));
+  int after = written == last_sent_write_.end() ? 0 : written->second;
+  bool owner = false, blocked = false;
+  for (int id : loads_out_[sector * 4 + static_cast<uint64_t>(request.scope)]) {
+    if (ops[id].seq <= after) continue;
+    if (fence_pending(ops[id]))
+      blocked = true;
+    else
+      owner = true;
+  }
+  if (!owner)
+    ERROR("port %d: %s read of sector %llx %s", port, scope_name(request.scope), (unsigned long long)sector,
+          blocked ? "sent for a load behind a fence that has not taken effect"
+                  : "sent after a write of its line that the sm issued after every load of the sector outstanding");
 }
 
 int SmSide::match_write(int port, const Request& request) {
@@ -273,6 +293,7 @@ int SmSide::match_write(int port, const Request& request) {
       if (fence_pending(op))
         ERROR("port %d: %s tag %d sent to the slice before the fence ahead of it took effect", port,
               sm_kind_name(op.req.kind), op.req.tag);
+      last_sent_write_[line] = std::max(last_sent_write_[line], op.seq);
       op.sent = true;
       op.port = port;
       op.slice_tag = request.tag;
@@ -343,7 +364,11 @@ void SmSide::answer(const SmResponse& response) {
 
   if (request.kind == kLoad && !op.must_skip) {
     uint64_t key = sector * 4 + static_cast<uint64_t>(request.scope);
-    if (--loads_out_[key] == 0) loads_out_.erase(key);
+    auto found_loads = loads_out_.find(key);
+    if (found_loads != loads_out_.end()) {
+      found_loads->second.erase(id);
+      if (found_loads->second.empty()) loads_out_.erase(found_loads);
+    }
   }
 
   if (!op.must_skip && fence_pending(op))

@@ -12,29 +12,31 @@ module bxw_l1_cover_points
     input logic sm_rsp_ready_i,
 
     // signals between units
-    input logic            op_valid_i,
-    input logic            op_take_i,
-    input logic            inv_head_valid_i [Cfg.SlicePorts],
-    input logic            inv_take_i       [Cfg.SlicePorts],
-    input logic            mark_line_valid_i,
-    input logic            mark_all_i,
-    input logic            miss_alloc_valid_i,
-    input miss_alloc_t     miss_alloc_i,
-    input logic            miss_merge_valid_i,
-    input bank_write_t     fill_write_i,
-    input logic            fill_grant_i,
-    input logic            fill_starved_i,
-    input install_t        install_i,
-    input logic            fill_valid_i     [Cfg.SlicePorts],
-    input rsp_t            fill_i           [Cfg.SlicePorts],
-    input logic            fill_ready_i     [Cfg.SlicePorts],
-    input victim_readout_t victim_i,
-    input logic            vf_valid_i       [Cfg.SlicePorts],
-    input logic            vf_ready_i       [Cfg.SlicePorts],
-    input bank_write_t     bank_write_i,
-    input sector_drop_t    error_drop_i,
-    input logic            acquire_i,
-    input logic            advance_i        [Cfg.SlicePorts]
+    input logic                                op_valid_i,
+    input logic                                op_take_i,
+    input logic                                inv_head_valid_i  [Cfg.SlicePorts],
+    input logic                                inv_take_i        [Cfg.SlicePorts],
+    input logic                                mark_line_valid_i,
+    input logic            [LineAddrWidth-1:0] mark_line_i,
+    input logic                                mark_all_i,
+    input logic                                install_pending_i,
+    input logic                                miss_alloc_valid_i,
+    input miss_alloc_t                         miss_alloc_i,
+    input logic                                miss_merge_valid_i,
+    input bank_write_t                         fill_write_i,
+    input logic                                fill_grant_i,
+    input logic                                fill_starved_i,
+    input install_t                            install_i,
+    input logic                                fill_valid_i      [Cfg.SlicePorts],
+    input rsp_t                                fill_i            [Cfg.SlicePorts],
+    input logic                                fill_ready_i      [Cfg.SlicePorts],
+    input victim_readout_t                     victim_i,
+    input logic                                vf_valid_i        [Cfg.SlicePorts],
+    input logic                                vf_ready_i        [Cfg.SlicePorts],
+    input bank_write_t                         bank_write_i,
+    input sector_drop_t                        error_drop_i,
+    input logic                                acquire_i,
+    input logic                                advance_i         [Cfg.SlicePorts]
 );
 
   logic [Cfg.SlicePorts-1:0] inv_waiting;
@@ -67,12 +69,11 @@ module bxw_l1_cover_points
       miss_alloc_valid_i && !miss_alloc_i.install);
   cp_l1_entry_marked_at_allocation :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      miss_alloc_valid_i && miss_alloc_i.marked);
+      miss_alloc_valid_i && (mark_all_i || (mark_line_valid_i && mark_line_i == miss_alloc_i.line)));
   cp_l1_line_mark_beside_fill_write :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      mark_line_valid_i && fill_write_i.valid);
-  cp_l1_acquire_beside_fill :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) mark_all_i && fill_valid_i[0]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mark_line_valid_i && fill_write_i.valid);
+  cp_l1_acquire_beside_install :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mark_all_i && install_pending_i);
   cp_l1_fill_waits_for_bank :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_write_i.valid && !fill_grant_i);
   cp_l1_fill_starved :

@@ -39,6 +39,10 @@ module bxw_l1_miss
     output logic                  fill_ready_o[SlicePorts],
     input  logic [EpochWidth-1:0] epoch_i     [SlicePorts],
 
+    // read responses as the slice ports take them from the slices
+    input logic                   rsp_taken_i    [SlicePorts],
+    input logic [ReqTagWidth-1:0] rsp_taken_tag_i[SlicePorts],
+
     // bank write of a fill, granted in the same cycle
     output bank_write_t fill_write_o,
     input  logic        fill_grant_i,
@@ -75,6 +79,7 @@ module bxw_l1_miss
   logic    [       Entries-1:0] marked_q;
   logic    [       Entries-1:0] install_q;
   logic    [       Entries-1:0] arrived_q;
+  logic    [       Entries-1:0] responded_q;
   logic    [LoadCountWidth-1:0] count_q          [Entries];
   logic    [ LineAddrWidth-1:0] line_q           [Entries];
   logic    [SectorIdxWidth-1:0] sector_q         [Entries];
@@ -87,6 +92,7 @@ module bxw_l1_miss
   logic    [       Entries-1:0] alloc_here;
   logic    [       Entries-1:0] merge_here;
   logic    [       Entries-1:0] arrive_here;
+  logic    [       Entries-1:0] respond_here;
   logic    [       Entries-1:0] free_here;
   logic    [       Entries-1:0] mark_here;
   logic    [       Entries-1:0] older_here;
@@ -164,6 +170,19 @@ module bxw_l1_miss
   assign merge_index = merge_index_i[MissIdWidth-1:0];
   assign alloc_marked  = alloc_i.marked || mark_all_i || (mark_line_valid_i && mark_line_i == alloc_i.line);
 
+  // A read counts as answered by the slice from the cycle that its port takes
+  // the response, which can be well before the fill buffer has room for it,
+  // and no load accepted after that may merge into it.
+  logic [Entries-1:0][SlicePorts-1:0] responses_of;
+
+  for (genvar port = 0; port < SlicePorts; port++) begin : gen_taken
+    for (genvar i = 0; i < Entries; i++) begin : gen_entry
+      assign responses_of[i][port] = rsp_taken_i[port] && tag_class(
+          Cfg, rsp_taken_tag_i[port]
+      ) == TagMiss && rsp_taken_tag_i[port][MissIdWidth-1:0] == MissIdWidth'(i);
+    end
+  end
+
   // entries
   for (genvar i = 0; i < Entries; i++) begin : gen_entry
     logic line_match;
@@ -173,6 +192,7 @@ module bxw_l1_miss
     assign alloc_here[i] = alloc_valid_i && alloc_index == MissIdWidth'(i);
     assign merge_here[i] = merge_valid_i && merge_index == MissIdWidth'(i);
     assign arrive_here[i] = fill_take && fill_entry == MissIdWidth'(i);
+    assign respond_here[i] = |responses_of[i];
     assign free_here[i] = head_done && head_entry == MissIdWidth'(i);
 
     // a newer allocation of the same sector keeps an older fill from installing over it
@@ -187,12 +207,14 @@ module bxw_l1_miss
         marked_q[i]  <= 1'b0;
         install_q[i] <= 1'b0;
         arrived_q[i] <= 1'b0;
+        responded_q[i] <= 1'b0;
         count_q[i]   <= '0;
       end else if (alloc_here[i]) begin
         live_q[i]    <= 1'b1;
         marked_q[i]  <= alloc_marked;
         install_q[i] <= alloc_i.install;
         arrived_q[i] <= 1'b0;
+        responded_q[i] <= 1'b0;
         count_q[i]   <= LoadCountWidth'(1);
       end else begin
         if (free_here[i]) begin
@@ -203,6 +225,9 @@ module bxw_l1_miss
         end
         if (arrive_here[i]) begin
           arrived_q[i] <= 1'b1;
+        end
+        if (respond_here[i]) begin
+          responded_q[i] <= 1'b1;
         end
         if (merge_here[i]) begin
           count_q[i] <= count_q[i] + 1'b1;
@@ -228,7 +253,7 @@ module bxw_l1_miss
     assign room = merge_here[i] ? count_q[i] < LoadCountWidth'(Loads - 1) :
         count_q[i] < LoadCountWidth'(Loads);
     assign lookup_match = line_q[i] == lookup_i.line && sector_q[i] == lookup_i.sector;
-    assign mergeable[i] = live_q[i] && !marked_q[i] && install_q[i] && !arrived_q[i] &&
+    assign mergeable[i] = live_q[i] && !marked_q[i] && install_q[i] && !arrived_q[i] && !responded_q[i] &&
         !older_here[i] && lookup_match && room;
     assign locks_set[i] = live_q[i] && !marked_q[i] && install_q[i] &&
         set_q[i] == lookup_i.set[SetWidth-1:0];
@@ -420,13 +445,16 @@ module bxw_l1_miss
 `ifndef SYNTHESIS
   logic [MissIdWidth:0] live_count_q;
   logic [  Entries-1:0] arrived_past_q;
+  logic [  Entries-1:0] responded_past_q;
 
   // a load may still merge in the cycle after its fill arrived, never later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arrived_past_q <= '0;
+      arrived_past_q   <= '0;
+      responded_past_q <= '0;
     end else begin
-      arrived_past_q <= arrived_q & ~alloc_here;
+      arrived_past_q   <= arrived_q & ~alloc_here;
+      responded_past_q <= responded_q & ~alloc_here;
     end
   end
 
@@ -447,7 +475,7 @@ module bxw_l1_miss
       MaxMissIdWidth'(merge_index) == merge_index_i);
   a_merge_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_valid_i |-> !arrived_past_q[merge_index]);
+      merge_valid_i |-> !arrived_past_q[merge_index] && !responded_past_q[merge_index]);
   a_merge_not_freed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_valid_i |-> !(head_done && head_entry == merge_index));

@@ -16,7 +16,8 @@ module tb_l1_miss;
   localparam int unsigned DrainLimit = 4000;
   // an entry that has its fill and is not complete after this long is stuck
   localparam int unsigned StuckLimit = 2500;
-  localparam int unsigned DirectedChecks = 15;
+  localparam int unsigned DirectedChecks = 19;
+  localparam int unsigned PortDepth = 3;
 
   logic clk;
   logic rst_n;
@@ -38,6 +39,8 @@ module tb_l1_miss;
   rsp_t fill[Ports];
   logic fill_ready[Ports];
   logic [EpochWidth-1:0] epoch[Ports];
+  logic rsp_taken[Ports];
+  logic [ReqTagWidth-1:0] rsp_taken_tag[Ports];
   bank_write_t fill_write;
   logic fill_grant;
   install_t install;
@@ -69,6 +72,8 @@ module tb_l1_miss;
       .fill_i           (fill),
       .fill_ready_o     (fill_ready),
       .epoch_i          (epoch),
+      .rsp_taken_i      (rsp_taken),
+      .rsp_taken_tag_i  (rsp_taken_tag),
       .fill_write_o     (fill_write),
       .fill_grant_i     (fill_grant),
       .install_o        (install),
@@ -90,27 +95,27 @@ module tb_l1_miss;
     EntryLive
   } entry_phase_e;
 
-  entry_phase_e                      phase                [ Entries];
-  logic         [ LineAddrWidth-1:0] line_of              [ Entries];
-  logic         [SectorIdxWidth-1:0] sector_of            [ Entries];
-  logic         [ MaxL1SetWidth-1:0] set_of               [ Entries];
-  logic         [ MaxL1WayWidth-1:0] way_of               [ Entries];
-  logic         [  SliceIdWidth-1:0] slice_of_entry       [ Entries];
-  bit                                install_of           [ Entries];
-  bit                                marked               [ Entries];
-  int                                load_count           [ Entries];
-  int                                answered             [ Entries];
-  bit                                sent                 [ Entries];
-  int                                due                  [ Entries];
-  bit                                arrived              [ Entries];
-  int                                arrive_cycle         [ Entries];
-  rsp_t                              response             [ Entries];
-  bit                                installed            [ Entries];
-  bit                                skipped_late         [ Entries];
+  entry_phase_e                      phase                  [ Entries];
+  logic         [ LineAddrWidth-1:0] line_of                [ Entries];
+  logic         [SectorIdxWidth-1:0] sector_of              [ Entries];
+  logic         [ MaxL1SetWidth-1:0] set_of                 [ Entries];
+  logic         [ MaxL1WayWidth-1:0] way_of                 [ Entries];
+  logic         [  SliceIdWidth-1:0] slice_of_entry         [ Entries];
+  bit                                install_of             [ Entries];
+  bit                                marked                 [ Entries];
+  int                                load_count             [ Entries];
+  int                                answered               [ Entries];
+  bit                                sent                   [ Entries];
+  int                                due                    [ Entries];
+  bit                                arrived                [ Entries];
+  int                                arrive_cycle           [ Entries];
+  rsp_t                              response               [ Entries];
+  bit                                installed              [ Entries];
+  bit                                skipped_late           [ Entries];
 
   // sm tags of outstanding loads
-  bit                                tag_busy             [    Tags];
-  int                                tag_entry            [    Tags];
+  bit                                tag_busy               [    Tags];
+  int                                tag_entry              [    Tags];
 
   // pipeline as the unit sees it
   bit                                p1_load;
@@ -124,7 +129,7 @@ module tb_l1_miss;
   logic         [SectorIdxWidth-1:0] p2_sector;
   logic         [   ReqTagWidth-1:0] p2_tag;
 
-  logic         [ LineAddrWidth-1:0] pool                 [LinePool];
+  logic         [ LineAddrWidth-1:0] pool                   [LinePool];
   int                                credits;
   int                                free_pulses;
   int                                wait_count;
@@ -142,7 +147,14 @@ module tb_l1_miss;
   logic         [   ReqTagWidth-1:0] forced_tag;
   rsp_t                              forced_fill;
   int                                directed_checks;
-  bit                                fill_taken           [   Ports];
+  bit                                fill_taken             [   Ports];
+  rsp_t                              port_queue             [   Ports] [$];
+  int                                port_ready_at          [   Ports] [$];
+  bit                                responded              [ Entries];
+  int                                respond_cycle          [ Entries];
+  int                                lookups_after_response;
+  bit                                forced_seen;
+  bit                                fill_next;
   int                                grant_percent;
   bit                                long_fills;
   int                                ready_percent;
@@ -164,7 +176,7 @@ module tb_l1_miss;
   int                                starved_waits;
   int                                starved_cycles;
   int                                merges_arrival_cycle;
-  int                                merges_after_arrival;
+  int                                merges_after_response;
   int                                lookups_on_alloc;
   int                                lookups_full;
   int                                full_entries;
@@ -232,11 +244,16 @@ module tb_l1_miss;
       load_count[e]   = 0;
       answered[e]     = 0;
       sent[e]         = 1'b0;
+      responded[e]    = 1'b0;
       arrived[e]      = 1'b0;
       installed[e]    = 1'b0;
       skipped_late[e] = 1'b0;
     end
     for (int t = 0; t < Tags; t++) tag_busy[t] = 1'b0;
+    for (int p = 0; p < Ports; p++) begin
+      port_queue[p].delete();
+      port_ready_at[p].delete();
+    end
     p1_load     = 1'b0;
     p2_load     = 1'b0;
     credits     = Entries;
@@ -259,9 +276,11 @@ module tb_l1_miss;
     fill_grant      = 1'b0;
     answer_ready    = 1'b0;
     for (int p = 0; p < Ports; p++) begin
-      fill_valid[p] = 1'b0;
-      fill_taken[p] = 1'b0;
-      fill[p]       = '0;
+      fill_valid[p]    = 1'b0;
+      fill_taken[p]    = 1'b0;
+      fill[p]          = '0;
+      rsp_taken[p]     = 1'b0;
+      rsp_taken_tag[p] = '0;
     end
   endtask
 
@@ -348,11 +367,13 @@ module tb_l1_miss;
       if ($urandom_range(99) < 2) epoch[p] = epoch[p] + 1'b1;
     end
 
-    // slice ports: one response offered per port, held until taken
+    // slice ports: a response taken from the slice now and then, offered to the
+    // unit in order one to four cycles later, and held until the unit takes it
     for (int p = 0; p < Ports; p++) begin
       if (fill_taken[p]) fill_valid[p] = 1'b0;
       fill_taken[p] = 1'b0;
-      if (!fill_valid[p] && $urandom_range(99) < 60) begin
+      rsp_taken[p]  = 1'b0;
+      if (port_queue[p].size() < PortDepth && $urandom_range(99) < 60) begin
         int start;
         start = $urandom_range(Entries - 1);
         for (int k = 0; k < Entries; k++) begin
@@ -360,13 +381,13 @@ module tb_l1_miss;
           e = (start + k) % Entries;
           if (phase[e] == EntryLive && !sent[e] && int'(slice_of_entry[e]) == p && due[e] <= cycle) begin
             rsp_t value;
-            value.kind   = RspReadData;
-            value.status = $urandom_range(99) < 8 ? StatusBusError : StatusOk;
-            value.tag    = miss_tag(Cfg, e);
-            value.data   = random_sector();
+            value.kind    = RspReadData;
+            value.status  = $urandom_range(99) < 8 ? StatusBusError : StatusOk;
+            value.tag     = miss_tag(Cfg, e);
+            value.data    = random_sector();
             value.tracked = 1'b0;
-            value.hint   = 1'b0;
-            value.epoch  = '0;
+            value.hint    = 1'b0;
+            value.epoch   = '0;
             if (value.status == StatusOk) begin
               if ($urandom_range(99) < 40) begin
                 value.tracked = 1'b1;
@@ -375,12 +396,19 @@ module tb_l1_miss;
                 value.epoch = epoch[p] - EpochWidth'($urandom_range(3));
               end
             end
-            fill_valid[p] = 1'b1;
-            fill[p]       = value;
-            sent[e]       = 1'b1;
+            port_queue[p].push_back(value);
+            port_ready_at[p].push_back(cycle + 1 + $urandom_range(3));
+            rsp_taken[p]     = 1'b1;
+            rsp_taken_tag[p] = value.tag;
+            sent[e]          = 1'b1;
             break;
           end
         end
+      end
+      if (!fill_valid[p] && port_queue[p].size() != 0 && port_ready_at[p][0] <= cycle) begin
+        fill_valid[p] = 1'b1;
+        fill[p]       = port_queue[p].pop_front();
+        void'(port_ready_at[p].pop_front());
       end
     end
 
@@ -419,14 +447,23 @@ module tb_l1_miss;
     for (int p = 0; p < Ports; p++) begin
       if (fill_taken[p]) fill_valid[p] = 1'b0;
       fill_taken[p] = 1'b0;
+      rsp_taken[p]  = 1'b0;
     end
-    if (forced_fill_valid) begin
-      int e;
-      e                             = int'(forced_fill.tag);
-      fill_valid[slice_of_entry[e]] = 1'b1;
-      fill[slice_of_entry[e]]       = forced_fill;
-      sent[e]                       = 1'b1;
+    if (fill_next) begin
+      fill_valid[slice_of_entry[int'(forced_fill.tag)]] = 1'b1;
+      fill[slice_of_entry[int'(forced_fill.tag)]]       = forced_fill;
+      fill_next                                         = 1'b0;
     end
+    if (forced_seen) begin
+      rsp_taken[slice_of_entry[int'(forced_fill.tag)]]     = 1'b1;
+      rsp_taken_tag[slice_of_entry[int'(forced_fill.tag)]] = forced_fill.tag;
+      sent[int'(forced_fill.tag)]                          = 1'b1;
+      fill_next                                            = forced_fill_valid;
+    end else if (forced_fill_valid) begin
+      fill_valid[slice_of_entry[int'(forced_fill.tag)]] = 1'b1;
+      fill[slice_of_entry[int'(forced_fill.tag)]]       = forced_fill;
+    end
+    forced_seen       = 1'b0;
     forced_load       = 1'b0;
     forced_mark       = 1'b0;
     forced_fill_valid = 1'b0;
@@ -463,6 +500,10 @@ module tb_l1_miss;
       int count;
       if (phase[e] != EntryLive || marked[e] || !install_of[e] || arrived[e]) continue;
       if (line_of[e] != lookup.line || sector_of[e] != lookup.sector) continue;
+      if (responded[e]) begin
+        lookups_after_response++;
+        continue;
+      end
       if (alloc_valid && alloc.line == line_of[e] && alloc.sector == sector_of[e]) continue;
       count = load_count[e] + ((merge_valid && int'(merge_index) == e) ? 1 : 0);
       if (count >= int'(Loads)) begin
@@ -615,6 +656,18 @@ module tb_l1_miss;
       if (free_pulses > complete_count()) fail("free pulse without a complete entry");
     end
 
+    // responses taken at the slice ports
+    for (int p = 0; p < Ports; p++) begin
+      if (rsp_taken[p]) begin
+        int e;
+        e = int'(rsp_taken_tag[p]);
+        if (phase[e] != EntryLive || responded[e])
+          fail($sformatf("bench: second response for entry %0d", e));
+        responded[e] = 1'b1;
+        respond_cycle[e] = cycle;
+      end
+    end
+
     // fills taken from the ports
     for (int p = 0; p < Ports; p++) begin
       if (fill_valid[p] && fill_ready[p]) begin
@@ -639,7 +692,7 @@ module tb_l1_miss;
         fail($sformatf("bench merged into entry %0d, which cannot take it", e));
       end
       if (arrived[e] && arrive_cycle[e] == cycle) merges_arrival_cycle++;
-      if (arrived[e] && arrive_cycle[e] == cycle - 1) merges_after_arrival++;
+      if (responded[e] && respond_cycle[e] == cycle - 1) merges_after_response++;
       load_count[e]++;
       if (load_count[e] == int'(Loads)) full_entries++;
       tag_entry[merge_tag] = e;
@@ -676,6 +729,7 @@ module tb_l1_miss;
       sent[alloc_at]           = 1'b0;
       due[alloc_at]            = cycle + fill_latency();
       arrived[alloc_at]        = 1'b0;
+      responded[alloc_at]      = 1'b0;
       installed[alloc_at]      = 1'b0;
       skipped_late[alloc_at]   = 1'b0;
       tag_entry[alloc.tag]     = alloc_at;
@@ -779,6 +833,7 @@ module tb_l1_miss;
     forced_fill.epoch   = '0;
     forced_fill.data    = random_sector();
     forced_fill_valid   = 1'b1;
+    forced_seen         = 1'b1;
   endtask
 
   // an invalidation in the cycle that the fill's bank write is granted wins
@@ -793,7 +848,7 @@ module tb_l1_miss;
     e = tag_entry[10];
     expect_true(e >= 0 && phase[e] == EntryLive, "load 10 allocated an entry");
     directed_fill(e, StatusOk, 1'b1);
-    step();
+    repeat (2) step();
     expect_true(arrived[e], "fill of load 10 taken");
     step();
     expect_true(fill_write.valid && !install.valid, "write requested and not granted");
@@ -824,11 +879,11 @@ module tb_l1_miss;
     directed_fill(first, StatusOk, 1'b0);
     directed_load(line, 1, 21);
     step();
-    expect_true(arrived[first] && merge_found && int'(merge_index_out) == first,
-                "load 21 found the entry in its fill's arrival cycle");
+    expect_true(responded[first] && merge_found && int'(merge_index_out) == first,
+                "load 21 found the entry in the cycle that the port took the response");
     directed_load(line, 1, 22);
     step();
-    expect_true(!merge_found, "load 22 finds no entry after the arrival");
+    expect_true(arrived[first] && !merge_found, "load 22 finds no entry after the response");
     step();
     second = tag_entry[22];
     expect_true(second >= 0 && second != first && marked[first],
@@ -868,6 +923,38 @@ module tb_l1_miss;
     expect_true(!installed[second] && !tag_busy[31], "error response answered without install");
   endtask
 
+  // a load looked up after the slice port took the response, before the fill
+  // reached the unit, reads the sector again
+  task automatic directed_merge_after_response();
+    logic [LineAddrWidth-1:0] line;
+    int first;
+    int second;
+    line = LineAddrWidth'(41'h0_0002_4242);
+    forced_grant = 1'b1;
+    forced_ready = 1'b1;
+    directed_load(line, 0, 50);
+    repeat (2) step();
+    first = tag_entry[50];
+    directed_fill(first, StatusOk, 1'b1);
+    forced_fill_valid = 1'b0;
+    forced_seen = 1'b1;
+    step();
+    directed_load(line, 0, 51);
+    step();
+    expect_true(responded[first] && !arrived[first] && !merge_found,
+                "load 51 finds no entry once the port took the response");
+    step();
+    second = tag_entry[51];
+    expect_true(second >= 0 && second != first && marked[first],
+                "load 51 allocated and marked the older entry");
+    forced_fill_valid = 1'b1;
+    repeat (6) step();
+    expect_true(!installed[first] && !tag_busy[50], "older fill answered without install");
+    directed_fill(second, StatusOk, 1'b1);
+    repeat (8) step();
+    expect_true(installed[second] && !tag_busy[51], "newer fill installed and answered");
+  endtask
+
   task automatic run_directed();
     apply_reset();
     rst_n             = 1'b1;
@@ -876,9 +963,12 @@ module tb_l1_miss;
     forced_load       = 1'b0;
     forced_mark       = 1'b0;
     forced_fill_valid = 1'b0;
+    forced_seen       = 1'b0;
+    fill_next         = 1'b0;
     directed_mark_meets_write();
     directed_merge_at_arrival();
     directed_marked_and_error();
+    directed_merge_after_response();
     repeat (4) step();
     expect_true(open_count() == 0 && free_pulses == complete_count(), "every directed entry freed");
     directed_on = 1'b0;
@@ -945,15 +1035,17 @@ module tb_l1_miss;
         "tb_l1_miss: installs tracked %0d hinted %0d hint too old %0d untracked %0d error fills %0d",
         installs_tracked, installs_hinted, installs_stale, installs_untracked, error_fills);
     $display(
-        "tb_l1_miss: merges in the arrival cycle %0d in the cycle after %0d full entries %0d full lookups %0d",
-        merges_arrival_cycle, merges_after_arrival, full_entries, lookups_full);
+        "tb_l1_miss: merges in the arrival cycle %0d in the cycle after the response %0d full entries %0d full lookups %0d",
+        merges_arrival_cycle, merges_after_response, full_entries, lookups_full);
     $display(
         "tb_l1_miss: lookups on the allocation %0d older entries marked %0d marks on pending installs %0d",
         lookups_on_alloc, older_marked, marks_on_pending);
     $display(
         "tb_l1_miss: starved waits %0d cycles %0d answers held %0d fills held %0d resets under traffic %0d",
         starved_waits, starved_cycles, answers_held, fills_held, resets_under_traffic);
-    $display("tb_l1_miss: cycles with every entry reserved %0d", cycles_all_used);
+    $display(
+        "tb_l1_miss: cycles with every entry reserved %0d lookups refused after the response %0d",
+        cycles_all_used, lookups_after_response);
     if (allocs < 2000 || merges < 500 || answers < 2000 || installs < 500 || frees < 1000) begin
       fail("too little traffic reached the checks");
     end
@@ -961,9 +1053,9 @@ module tb_l1_miss;
         error_fills == 0) begin
       fail("install states not all reached");
     end
-    if (merges_arrival_cycle == 0 || merges_after_arrival == 0 || full_entries == 0 || lookups_full == 0 ||
+    if (merges_arrival_cycle == 0 || merges_after_response == 0 || full_entries == 0 || lookups_full == 0 ||
         lookups_on_alloc == 0 || older_marked == 0 || marks_on_pending == 0 || starved_waits == 0 ||
-        answers_held == 0 || fills_held == 0 || cycles_all_used == 0) begin
+        answers_held == 0 || fills_held == 0 || cycles_all_used == 0 || lookups_after_response == 0) begin
       fail("corner cases not reached");
     end
     $display("tb_l1_miss: directed checks %0d errors %0d", directed_checks, errors);

@@ -1,5 +1,7 @@
 #include "crossbar.h"
 
+#include <algorithm>
+
 #include "Vbxw_system_tb.h"
 #include "log.h"
 
@@ -7,6 +9,21 @@ Crossbar::Crossbar(Rng& rng) : rng_(rng) { reset(); }
 
 void Crossbar::reset() {
   for (Link& link : links_) link = Link{};
+  for (auto& sectors : hinted_) sectors.clear();
+}
+
+void Crossbar::check_victim_fill(int l1, const Request& request) {
+  uint64_t sector = sector_of(request.addr);
+  auto found = hinted_[l1].find(sector);
+  if (found != hinted_[l1].end()) {
+    for (const Hinted& copy : found->second)
+      if (copy.epoch == request.epoch &&
+          std::equal(copy.data.b, copy.data.b + kSectorBytes, request.data.b))
+        return;
+  }
+  ERROR("l1 %d: victim fill of sector %llx with epoch %llu matches no hinted read delivered to it (%zu delivered)",
+        l1, (unsigned long long)sector, (unsigned long long)request.epoch,
+        found == hinted_[l1].end() ? size_t{0} : found->second.size());
 }
 
 uint64_t Crossbar::ready_time(int slice, uint64_t cycle) {
@@ -59,7 +76,10 @@ void Crossbar::sample(std::array<LinkSide, kLinks>& l1, Vbxw_system_tb* top, uin
         if (link.req_ready) {
           Request request = decode_request(side.req);
           requests++;
-          if (request.kind == kReqVictimFill) victim_fills++;
+          if (request.kind == kReqVictimFill) {
+            victim_fills++;
+            check_victim_fill(k, request);
+          }
           if (request.sm != k)
             ERROR("l1 %d port %d: request sm field %d, expected the port index %d", k, j, request.sm, k);
           if (slice_of(line_of(request.addr)) != j)
@@ -67,8 +87,10 @@ void Crossbar::sample(std::array<LinkSide, kLinks>& l1, Vbxw_system_tb* top, uin
                   (unsigned long long)line_of(request.addr), slice_of(line_of(request.addr)));
           if (link.tags.count(request.tag))
             ERROR("l1 %d port %d: tag %d reused while its request from @%llu is outstanding", k, j, request.tag,
-                  (unsigned long long)link.tags[request.tag]);
-          link.tags[request.tag] = cycle;
+                  (unsigned long long)link.tags[request.tag].first);
+          link.tags[request.tag] = {cycle, request};
+          DEBUG("l1 %d port %d: %s tag %d of %llx scope %d", k, j, req_kind_name(request.kind), request.tag,
+                (unsigned long long)request.addr, request.scope);
           int first_tag = request.kind == kReqRead ? 0 : request.kind == kReqVictimFill ? 64 : 32;
           int last_tag = request.kind == kReqVictimFill ? 67 : first_tag + 31;
           if (request.tag < first_tag || request.tag > last_tag)
@@ -92,8 +114,20 @@ void Crossbar::sample(std::array<LinkSide, kLinks>& l1, Vbxw_system_tb* top, uin
       if (link.rsp_valid && side.rsp_ready) {
         Response response = decode_response(link.rsp.items.front().bits);
         link.rsp.items.pop_front();
-        if (!link.tags.erase(response.tag))
+        auto found = link.tags.find(response.tag);
+        if (found == link.tags.end()) {
           ERROR("l1 %d port %d: response with tag %d, which no outstanding request carries", k, j, response.tag);
+        } else {
+          const Request& request = found->second.second;
+          DEBUG("l1 %d port %d: %s tag %d of %llx, status %d tracked %d hint %d", k, j, rsp_kind_name(response.kind),
+                response.tag, (unsigned long long)request.addr, response.status, response.tracked, response.hint);
+          if (request.kind == kReqRead && response.status == kStatusOk && response.hint) {
+            auto& copies = hinted_[k][sector_of(request.addr)];
+            copies.push_back({response.epoch, response.data});
+            if (copies.size() > 8) copies.pop_front();
+          }
+          link.tags.erase(found);
+        }
       }
 
       // credit and acknowledge from the l1, before this cycle's invalidation arrives
@@ -142,6 +176,7 @@ void Crossbar::sample(std::array<LinkSide, kLinks>& l1, Vbxw_system_tb* top, uin
         link.delivered++;
         link.jobs[inv.job]++;
         link.unacked.push_back({inv.job, cycle});
+        DEBUG("l1 %d port %d: invalidation of line %llx job %d", k, j, (unsigned long long)inv.line, inv.job);
         invalidations++;
       }
       if (!link.unacked.empty() && cycle - link.unacked.front().second == ack_limit)
@@ -184,7 +219,7 @@ void Crossbar::report_busy() const {
       const Link& link = links_[link_of(k, j)];
       if (!link.tags.empty())
         INFO("l1 %d port %d: %zu requests outstanding, oldest tag %d from @%llu", k, j, link.tags.size(),
-             link.tags.begin()->first, (unsigned long long)link.tags.begin()->second);
+             link.tags.begin()->first, (unsigned long long)link.tags.begin()->second.first);
       if (!link.jobs.empty())
         INFO("l1 %d port %d: invalidation of job %d not acknowledged", k, j, link.jobs.begin()->first);
       if (link.returned != link.delivered)

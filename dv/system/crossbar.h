@@ -78,7 +78,7 @@ class Crossbar {
     bool rsp_valid = false;
     bool req_waiting = false;
     Bits req_waiting_bits;
-    std::map<int, uint64_t> tags;
+    std::map<int, std::pair<uint64_t, Request>> tags;
     std::map<int, int> jobs;
     // invalidations delivered and not yet acknowledged, in arrival order, and the cycles owed a credit
     std::deque<std::pair<int, uint64_t>> unacked;
@@ -92,6 +92,14 @@ class Crossbar {
   };
 
   uint64_t ready_time(int slice, uint64_t cycle);
+  void check_victim_fill(int l1, const Request& request);
+
+  struct Hinted {
+    uint64_t epoch;
+    Sector data;
+  };
+  // hinted sectors delivered to each l1, which alone it may hand back
+  std::array<std::map<uint64_t, std::deque<Hinted>>, kNumL1> hinted_;
 
   Rng& rng_;
   std::array<Link, kLinks> links_;

@@ -158,6 +158,8 @@ void Sm::sample(SmSide& side, uint64_t cycle) {
   if (presenting_ && side.req_ready) {
     current_.accept = cycle;
     accepted++;
+    DEBUG("sm%d: %s tag %d of %llx scope %d accepted", index_, l1_kind_name(current_.op.kind), current_.tag,
+          (unsigned long long)current_.op.addr, current_.op.scope);
     if (!first_accept) first_accept = cycle;
     if (current_.write >= 0) ref_.accept_write(current_.write, cycle);
     if (current_.atomic >= 0) ref_.accept_atomic(current_.atomic, cycle);
@@ -188,6 +190,7 @@ void Sm::sample(SmSide& side, uint64_t cycle) {
   free_tags_.push_back(pending.tag);
   responses++;
   last_response = cycle;
+  DEBUG("sm%d: response kind %d status %d tag %d", index_, response.kind, response.status, response.tag);
   complete(pending, response, cycle);
 }
 

@@ -26,6 +26,8 @@ struct SystemTestRegistration {
 
 namespace reg {
 constexpr uint32_t kPolicy = 0x020;
+constexpr uint32_t kThreshold = 0x024;
+constexpr uint32_t kEpochLength = 0x028;
 constexpr uint32_t kBudget = 0x02c;
 constexpr uint32_t kWindow = 0x030;
 inline uint32_t forced_base_lo(int w) { return 0x040 + 16 * w; }

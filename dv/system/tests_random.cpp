@@ -122,6 +122,22 @@ SYSTEM_TEST(random_mix) {
   run_programs(tb, 400000);
 }
 
+// few lines in two l1 sets, more of them than the ways, at full rate: evictions, invalidations and
+// own stores keep meeting outstanding reads
+SYSTEM_TEST(random_mix_hot) {
+  boot(tb);
+  for (int j = 0; j < kSlices; j++) tb.xbar.delay[j] = {1, 2};
+  for (auto& unit : tb.sm) unit->rsp_ready = 1.0;
+  MixSettings settings = default_mix(tb);
+  settings.lines = mixed_lines(tb, 12, 2);
+  settings.ops = 300;
+  settings.max_gap = 2;
+  settings.store = 0.3;
+  settings.load = 0.5;
+  for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
+  run_programs(tb, 400000);
+}
+
 SYSTEM_TEST(random_mix_slow_slice) {
   boot(tb);
   int slow = static_cast<int>(tb.rng.range(0, kSlices - 1));
@@ -240,6 +256,32 @@ SYSTEM_TEST(producer_consumer) {
   if (synchronized < 20) ERROR("only %d consumer rounds saw a written flag, too few to test the order", synchronized);
 }
 
+// the policy flips between forced inclusive and forced exclusive under traffic, so lines with sharers
+// and hinted copies of one region meet, and lines change mode with invalidations in flight
+SYSTEM_TEST(random_mix_mode_switch) {
+  boot(tb);
+  MixSettings settings = default_mix(tb);
+  settings.ops = 250;
+  settings.max_gap = 8;
+  for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
+  bool exclusive = false;
+  for (int round = 0; round < 200; round++) {
+    bool done = true;
+    for (auto& unit : tb.sm) done = done && unit->idle();
+    if (done) break;
+    tb.run(static_cast<uint64_t>(tb.rng.range(200, 900)));
+    exclusive = !exclusive;
+    for (int j = 0; j < kSlices; j++)
+      tb.apb_write(j, reg::kPolicy, exclusive ? reg::kPolicyExclusive : reg::kPolicyInclusive);
+  }
+  run_programs(tb, 400000);
+  uint64_t tracked = tb.xbar.tracked_reads[0] + tb.xbar.tracked_reads[1];
+  uint64_t hinted = tb.xbar.hinted_reads[0] + tb.xbar.hinted_reads[1];
+  INFO("random_mix_mode_switch: %llu tracked and %llu hinted reads", (unsigned long long)tracked,
+       (unsigned long long)hinted);
+  if (!tracked || !hinted) ERROR("the lines did not take both modes");
+}
+
 // reads of an exclusive region come back hinted; a pool larger than the l1's ways in a few sets
 // makes the l1s evict hinted sectors and hand them back, while other sms store to the same lines
 SYSTEM_TEST(exclusive_victims) {
@@ -250,19 +292,26 @@ SYSTEM_TEST(exclusive_victims) {
   uint64_t first = base / kLineBytes;
   for (uint64_t line = first; settings.lines.size() < 40; line++)
     if (l1_set_of(line) < 3) settings.lines.push_back(line);
-  settings.ops = 350;
+  settings.ops = 200;
+  settings.max_gap = 30;
   settings.load = 0.7;
   settings.store = 0.15;
   settings.atomic = 0.0;
   settings.cta_scope = 0.6;
   settings.system_scope = 0.05;
-  for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
-  run_programs(tb, 400000);
+  // traffic goes on across three epoch advances, so that hints expire and fills wait across advances
+  while (!Log::get().errors) {
+    for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
+    run_programs(tb, 400000);
+    if (tb.epoch(0) >= 3) break;
+    settings.ops = 60;
+  }
   uint64_t hinted = tb.xbar.hinted_reads[0] + tb.xbar.hinted_reads[1];
   INFO("exclusive_victims: %llu hinted reads, %llu victim fills", (unsigned long long)hinted,
        (unsigned long long)tb.xbar.victim_fills);
   if (!hinted) ERROR("no read of the exclusive region was delivered hinted");
   if (!tb.xbar.victim_fills) ERROR("no l1 sent a victim fill");
+
 }
 
 // everything is reset together in mid-traffic, twice; the request presented when each l1 first

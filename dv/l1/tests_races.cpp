@@ -575,3 +575,27 @@ L1_TEST(l1_race_merge_after_response) {
         bench.slice.read_error = 0.0;
       }
 }
+
+L1_TEST(l1_race_reads_out_of_order) {
+  boot(bench);
+  quiet_slice(bench);
+  for (int round = 0; round < 6; round++) {
+    uint64_t line = fresh_line(bench);
+    int sector_index = round % 4;
+    uint64_t sector = sector_of(addr_of(line, sector_index));
+    bench.slice.delivery = kDeliverUntracked;
+    bench.slice.latency_min = bench.slice.latency_max = 40 + round;
+    // four loads share the first read, the fifth sends a newer read that returns first
+    for (int i = 0; i < kL1.merged_loads; i++) bench.sm.issue(load_of(addr_of(line, sector_index), kScopeGpu));
+    auto fired = after_read(bench, sector, 1, [&bench, line, sector_index] {
+      port_of(bench, line).foreign_write(line, sector_index);
+      bench.slice.delivery = kDeliverTracked;
+      bench.slice.latency_min = bench.slice.latency_max = 5;
+      bench.sm.issue(load_of(addr_of(line, sector_index), kScopeGpu));
+    });
+    bench.run_until([&] { return *fired; }, 200, "the first read");
+    finish_round(bench);
+    // the newer read's tracked copy stays, whatever the older response brought afterwards
+    expect_reads(bench, load_of(addr_of(line, sector_index), kScopeGpu), 0, "gpu load after reads answered out of order");
+  }
+}

@@ -40,8 +40,8 @@ module bxw_l1_miss
     input  logic [EpochWidth-1:0] epoch_i     [SlicePorts],
 
     // read responses as the slice ports take them from the slices
-    input logic                   rsp_taken_i    [SlicePorts],
-    input logic [ReqTagWidth-1:0] rsp_taken_tag_i[SlicePorts],
+    input logic                   read_seen_i    [SlicePorts],
+    input logic [ReqTagWidth-1:0] read_seen_tag_i[SlicePorts],
 
     // bank write of a fill, granted in the same cycle
     output bank_write_t fill_write_o,
@@ -177,9 +177,9 @@ module bxw_l1_miss
 
   for (genvar port = 0; port < SlicePorts; port++) begin : gen_taken
     for (genvar i = 0; i < Entries; i++) begin : gen_entry
-      assign responses_of[i][port] = rsp_taken_i[port] && tag_class(
-          Cfg, rsp_taken_tag_i[port]
-      ) == TagMiss && rsp_taken_tag_i[port][MissIdWidth-1:0] == MissIdWidth'(i);
+      assign responses_of[i][port] = read_seen_i[port] && tag_class(
+          Cfg, read_seen_tag_i[port]
+      ) == TagMiss && read_seen_tag_i[port][MissIdWidth-1:0] == MissIdWidth'(i);
     end
   end
 

@@ -225,9 +225,6 @@ module bxw_l1_intake
     if (take && need_store) begin
       store_count_next = store_count_next - 1'b1;
     end
-    if (return_i.store) begin
-      store_count_next = store_count_next + 1'b1;
-    end
     if (store_free_i) begin
       store_count_next = store_count_next + 1'b1;
     end
@@ -337,8 +334,13 @@ module bxw_l1_intake
 
   store_return_below_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (return_i.store || store_free_i) |-> 32'(store_count_q) < Cfg.StoreEntries)
+                   store_free_i |-> 32'(store_count_q) < Cfg.StoreEntries)
   else $error("bxw_l1_intake: store entry handed back beyond the limit");
+
+  // a store or atomic keeps its entry until the slice answers it
+  store_entry_never_returned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !return_i.store)
+  else $error("bxw_l1_intake: store entry returned at p1");
 
   rsp_return_below_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -42,6 +42,8 @@ module bxw_l1_port
     input  logic                   store_rsp_ready_i,
     output logic                   vf_done_o,
     output logic [ReqTagWidth-1:0] vf_done_tag_o,
+    output logic                   read_seen_o,
+    output logic [ReqTagWidth-1:0] read_seen_tag_o,
 
     // invalidation buffer
     output logic inv_head_valid_o,
@@ -217,6 +219,12 @@ module bxw_l1_port
   assign store_rsp_o = rsp_head.rsp;
   assign vf_done_o = !rsp_empty && (rsp_head.tag_class == TagVictim);
   assign vf_done_tag_o = rsp_head.rsp.tag;
+
+  // A read response is reported as it enters the skid buffer, because the
+  // miss unit may take it many cycles later and no load may merge into a read
+  // that has had its response.
+  assign read_seen_o = rsp_push && (rsp_incoming.tag_class == TagMiss);
+  assign read_seen_tag_o = rsp_i.tag;
 
   // a tag outside every range is dropped to keep the port moving
   assign rsp_pop = (fill_valid_o && fill_ready_i) ||

@@ -68,10 +68,7 @@ module bxw_l1_miss
   localparam int unsigned WaitWidth = $clog2(Cfg.FillWaitLimit + 1);
 
   function automatic logic [SlotIdWidth-1:0] next_slot(logic [SlotIdWidth-1:0] slot);
-    if (32'(slot) == Slots - 1) begin
-      return '0;
-    end
-    return slot + 1'b1;
+    return (32'(slot) == Slots - 1) ? '0 : slot + 1'b1;
   endfunction
 
   // entry state

@@ -779,3 +779,151 @@ rules of the SM L1 design (Miss entries and marks).
 * The tag RAM is not reset. It starts with line 0's tag under an invalid frame.
 * The floors of a load are taken on the edge of its acceptance, before the
   answers and acknowledges of that edge.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``l1-pipeline``
+     - 2,705,093
+     - 10,548,497
+     - 212 s
+     - No error, every cover hit, liveness proved
+   * - ``l1-pipeline-evict``
+     - 2,154,325
+     - 8,078,762
+     - 220 s
+     - No error, every cover hit, liveness proved
+
+The times are those of ``make model-l1-pipeline`` and
+``make model-l1-pipeline-evict`` with ``--threads 2`` added to
+``MODEL_RUMUR_FLAGS``, on an 8-core machine that other jobs kept busy. Most of
+each run is the liveness proof that follows the search.
+
+Each rule that the model names was also switched off in turn, in the run where
+it can be reached. A switched-off rule that leaves a cover unreachable makes the
+run fail on that cover and skip the liveness proof, so the result below names
+the first error reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule switched off
+     - Run
+     - Result
+   * - P1 forwards the tag write of P2 (``RULE_FORWARD_P2``)
+     - ``l1-pipeline-evict``
+     - Fails after 1,592 states: a load of line 0 directly behind a miss that
+       allocates the way for line 1 compares with the old tag
+   * - P1 forwards the tag write of P3 (``RULE_FORWARD_P3``)
+     - ``l1-pipeline-evict``
+     - Fails after 5,533 states: the same with the load two cycles behind the
+       miss (finding 1 of the design review)
+   * - Marks apply to the entry allocated at P2 in the same cycle
+       (``RULE_MARK_P2_ALLOC``)
+     - ``l1-pipeline``
+     - Fails after 111,854 states: a store one cycle behind the miss of its
+       sector leaves the miss entry unmarked, the read returns tracked from
+       before the store and installs, and the tracked copy is older than the
+       store
+   * - A mark wins over an install in the same cycle (``RULE_MARK_WINS``)
+     - ``l1-pipeline``
+     - Fails after 190,682 states: the same store reaches P1 in the cycle in
+       which the fill installs
+   * - The allocation at P2 locks its way for the operation behind
+       (``RULE_LOCK_P2_ALLOC``)
+     - ``l1-pipeline-evict``
+     - Fails after 39,528 states: a miss of line 1 directly behind a miss of
+       line 0 takes the way, and line 0's fill installs into line 1's frame
+   * - A load or store directly behind a store is held one cycle
+       (``RULE_STORE_HOLD``)
+     - ``l1-pipeline``
+     - Fails after 558,931 states: a load directly behind a store to a
+       tracked copy reads the bank in the cycle of the store's write and
+       misses the store
+   * - A new entry marks the older entries of its sector
+       (``RULE_NEWER_MARKS_OLDER``)
+     - ``l1-pipeline``
+     - No error (only the rule's own cover fails), with 2,622,459 states. An
+       older read that returns after a newer one can only be untracked here,
+       because a write between the two reads invalidates a tracked one, and
+       the acquire drops it
+   * - A store updates only a tracked copy (``RULE_STORE_TRACKED_ONLY``)
+     - ``l1-pipeline``
+     - No error, with 2,714,455 states. The rule is needed for failed
+       stores, which the model does not have
+   * - An acquire waits for earlier responses (``RULE_ACQUIRE_WAITS``)
+     - ``l1-pipeline``
+     - No error, with 2,925,850 states. The rule protects the order seen by
+       other SMs
+   * - Answers begin after the install or skip (``RULE_ANSWER_AFTER_DONE``)
+     - ``l1-pipeline``
+     - Fails after 44,200 states (case 1)
+   * - Only an unmarked installing fill writes the bank
+       (``RULE_MARKED_FILL_NO_WRITE``)
+     - ``l1-pipeline``
+     - Fails after 1,557,628 states (case 2)
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+The design text left the timing of the two cases below open. Both are now
+rules of the SM L1 design (Miss entries and marks), and the interface
+specification states their outcome (Requests that meet).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - What the specification or design says now
+   * - 1. A load of an absent sector allocates a miss entry. A second load
+       of the sector reaches P1 in the cycle in which the read response is
+       taken from the slice port, sees no fill, and merges at P2 in the
+       next cycle. In that cycle the fill installs and the entry answers its
+       first load.
+     - With only one load counted, the entry frees in the cycle in which the
+       second load merges into it, so the second load is never answered.
+     - The first answer of an entry comes in the cycle after its install or
+       skip at the earliest, and the entry frees only after every merged
+       load has been answered. A load that merges as the read's response
+       arrives gets that read's data.
+   * - 2. A load misses and allocates entry E0, whose read returns tracked. A
+       second load of the sector reads the sector state in the cycle of
+       E0's install, misses and allocates E1. A store directly behind it
+       marks E1 and merges its bytes into the copy that E0 installed. The
+       slice performs E1's read before the store.
+     - E1 is marked and does not install, but its fill writes the bank, so
+       the tracked copy loses the store's bytes for good.
+     - A fill writes the bank only for an unmarked installing entry. The
+       data of an older read answers its own loads and never replaces the
+       copy.
+
+Tests from the model
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - 1
+     - A load of an absent sector, then a second load of the sector whose P1
+       falls from two cycles before to two cycles after the response
+       handshake of the first load's read
+     - Both loads are answered once, with the same data
+   * - 2
+     - A load of an absent sector whose read the slice port model holds, a
+       store to the sector, and a second load of the sector. The port model
+       returns the second read tracked first and then the first read. Then
+       GPU-scope loads of the sector
+     - The GPU-scope loads return the store's bytes, before and after the
+       store's acknowledge

@@ -238,7 +238,7 @@ bool Bench::drain(uint64_t timeout) {
       if (!port->idle()) return false;
     return true;
   };
-  // invalidations still queued by the slice are part of the test; new ones stop
+  // invalidations already queued by the slice still go out, but no new ones are made
   SliceSettings saved = slice;
   slice.foreign_write = 0;
   slice.evict = 0;

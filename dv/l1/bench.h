@@ -76,7 +76,6 @@ struct SliceSettings {
   double meet_rate = 0.0;
   double inv_pace = 1.0;
   int epoch_cycles = 4096;
-  bool hold_acks_check = true;
 };
 
 struct Pending {
@@ -208,7 +207,6 @@ struct SmOp {
   uint64_t responded = 0;
   bool done = false;
   bool expect_bad = false;
-  bool may_skip = false;
   bool must_skip = false;
   bool sent = false;
   int port = -1;
@@ -274,8 +272,6 @@ class SmSide {
   uint64_t load_errors_seen = 0;
   uint64_t accepted_count = 0;
   uint64_t last_accept_cycle = 0;
-  std::vector<uint64_t> response_cycles;
-  bool record_responses = false;
 
  private:
   void accepted(int op);

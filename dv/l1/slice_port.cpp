@@ -242,7 +242,7 @@ void SlicePort::sample() {
       int latency = static_cast<int>(cycle - job.arrival);
       int buffered = job.buffered_at_arrival + job.arrivals_since;
       max_ack_latency = std::max(max_ack_latency, latency);
-      if (bench_.slice.hold_acks_check && latency > Bench::ack_bound(buffered))
+      if (latency > Bench::ack_bound(buffered))
         ERROR("port %d: job %d of line %llx acknowledged %d cycles after arrival, bound %d for %d buffered",
               index_, job_index, (unsigned long long)job.line, latency, Bench::ack_bound(buffered), buffered);
       bench_.memory.job_acked(serial, cycle);

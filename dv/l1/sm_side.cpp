@@ -353,7 +353,6 @@ void SmSide::answer(const SmResponse& response) {
   op.first_valid = first_valid_ ? first_valid_ : cycle;
   responses++;
   last_response_cycle = cycle;
-  if (record_responses) response_cycles.push_back(cycle);
   const SmRequest& request = op.req;
   uint64_t sector = sector_of(request.addr);
   open_accesses_.erase(op.seq);
@@ -460,8 +459,8 @@ void SmSide::check_load(SmOp& op, const SmResponse& response) {
       break;
     }
   const char* floor_reason = "last acquire";
-  // a gpu-scope load that hit read a tracked copy, which no store acknowledged before the load is newer than;
-  // a load that merged was answered from a read response that arrived after it was accepted
+  // a gpu-scope load that hit read a tracked copy, which is never older than a store acknowledged before the
+  // load. A load that merged was answered from a read response that arrived after it was accepted.
   auto answered = bench_.read_answered.find(sector);
   bool hit = answered == bench_.read_answered.end() || answered->second < op.accepted;
   if (request.scope == kScopeGpu && hit) {

@@ -451,7 +451,7 @@ L1_TEST(l1_race_fill_full) {
     for (uint64_t line : lines) warm(bench, {line});
     uint64_t before = fills(bench);
     held.hold_ready = true;
-    // two evictions of lines with four hinted sectors each, while the buffer cannot drain
+    // three evictions of lines with four hinted sectors each, while the buffer cannot drain
     for (int miss = 0; miss < 3; miss++)
       run_request(bench, load_of(addr_of(bench.line_at(0xb000 + bench.rng.range(0, 1 << 20), set, miss_port), miss)));
     bench.run(20);

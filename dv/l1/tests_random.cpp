@@ -43,7 +43,7 @@ L1_TEST(l1_random_mix) {
 }
 
 L1_TEST(l1_random_init) {
-  // the runner starts every flop at random; two runs, each from its own reset
+  // the runner starts every flop at random, and the two runs each start from a reset
   other_writers(bench, 1.0);
   Mix mix;
   mix.cycles = 2000;

@@ -118,10 +118,7 @@ module bxw_l1_port
 
   function automatic logic [InvPointerWidth-1:0] next_inv_pointer(
       logic [InvPointerWidth-1:0] pointer);
-    if (32'(pointer) == Cfg.InvEntries - 1) begin
-      return '0;
-    end
-    return pointer + 1'b1;
+    return (32'(pointer) == Cfg.InvEntries - 1) ? '0 : pointer + 1'b1;
   endfunction
 
   // request queue

@@ -421,15 +421,14 @@ lines, and so to different slice ports, leave in a free order.
 Load values
 ~~~~~~~~~~~
 
-The sector's order is the order of the stores and atomics that the slice
-performs on it, followed by the stores and atomics of this SM that the L1 has
-accepted and the slice has not performed yet, in acceptance order. A load
-returns the sector as it stands at some point *P* of that order. *P* is never
-later than the last store or atomic performed by the slice when the load is
-answered, apart from this SM's own stores and atomics accepted before the load.
-*P* is never earlier than:
+The slices perform the stores and atomics of one sector in a single order. A
+load returns the sector as it stood at some point *P* of that order, with the
+bytes of this SM's stores to the sector that were accepted before the load and
+come after *P* written over it in acceptance order. *P* is never later than the
+last store or atomic that the slice has performed on the sector when the load
+is answered. *P* is never earlier than:
 
-* every store and atomic of this SM to the sector accepted before the load;
+* every atomic of this SM to the sector accepted before the load;
 * for a system-scope load, every store and atomic of any SM whose
   acknowledge or result the slice sent before the load was accepted;
 * for a GPU-scope load, the point returned by every GPU-scope load of this SM
@@ -441,8 +440,8 @@ answered, apart from this SM's own stores and atomics accepted before the load.
 A GPU-scope load that hits reads a tracked copy, which is never older than a
 store or atomic acknowledged before the load was accepted. A GPU-scope load
 that merges into an outstanding read gets no such promise, because that read
-may have been performed and delivered untracked before the store.
-A system-scope load is always read from the slice after it was accepted. A
+may have been performed and delivered untracked before the store. A
+system-scope load is always read from the slice after it was accepted. A
 load whose read failed returns no value. Loads that are outstanding at the same
 time are not ordered with each other, so a load may return an older point than
 a load accepted before it that was still outstanding.

@@ -204,6 +204,17 @@ void Sm::complete(Pending& pending, const SmResponse& response, uint64_t cycle) 
     ERROR("sm%d: %s tag %d to %llx (scope %d) got status %s", index_, l1_kind_name(op.kind), pending.tag,
           (unsigned long long)op.addr, op.scope, status_name(response.status));
 
+  SmResponse altered = response;
+  if (ok && op.record && ((op.kind == kL1Load && corrupt_load) || (op.kind == kL1Atomic && corrupt_atomic))) {
+    altered.data.b[op.kind == kL1Atomic ? 0 : (op.addr & 24)] ^= 0x5a;
+    corrupt_load = corrupt_atomic = false;
+  }
+  complete_checked(pending, altered, cycle);
+}
+
+void Sm::complete_checked(Pending& pending, const SmResponse& response, uint64_t cycle) {
+  const SmOp& op = pending.op;
+  bool ok = response.status == kStatusOk;
   SmResult result;
   result.kind = response.kind;
   result.status = response.status;

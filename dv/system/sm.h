@@ -54,6 +54,9 @@ class Sm {
   Sm(int index, Rng& rng, RefModel& ref);
 
   double rsp_ready = 0.85;
+  // checker self-test only: the next load or atomic result is altered before it is checked
+  bool corrupt_load = false;
+  bool corrupt_atomic = false;
   bool hold_rsp = false;
   int max_outstanding = 64;
 
@@ -106,6 +109,7 @@ class Sm {
 
   void present(uint64_t cycle);
   void complete(Pending& pending, const SmResponse& response, uint64_t cycle);
+  void complete_checked(Pending& pending, const SmResponse& response, uint64_t cycle);
   int expected_kind(int kind) const;
 
   int index_;

@@ -378,6 +378,7 @@ void SystemTb::final_check() {
     }
   }
   if (!drain()) return;
+  if (corrupt_image && !image.empty()) image.begin()->second.b[3] ^= 0x5a;
   std::function<uint8_t(uint64_t)> memory = [&image](uint64_t addr) -> uint8_t {
     auto found = image.find(sector_of(addr));
     if (found == image.end()) {

@@ -57,6 +57,8 @@ class SystemTb {
   // reference model's checks of loads, atomics and the image
   void final_check();
   bool checked = false;
+  // checker self-test only: one byte of the read-back image is altered
+  bool corrupt_image = false;
 
   // fresh lines, never touched before in the test, on one slice
   uint64_t fresh_line(int slice);

@@ -99,6 +99,8 @@ struct Run {
   std::map<std::string, int> outcomes[2];
   int forbidden = 0;
   int synchronized[2] = {};
+  // first reads that waited long at the slice, as a read of a line with invalidations waiting does
+  int held[2] = {};
 };
 
 // groups of four sms race on fresh words x and y: group 0 with both on one slice, group 1 with y on
@@ -186,7 +188,7 @@ void run_litmus(SystemTb& tb, Shape shape, Stress stress, int iterations) {
           };
           consumer->push(read);
         };
-        (*poll)(tb.rng.chance(0.6) ? 40 : 0);
+        (*poll)(tb.rng.chance(0.6) ? (stress == Stress::kThrottled ? 150 : 40) : 0);
       } else if (shape == Shape::kLoadBuffering) {
         p.push(first(observe(tb, x, load_scope(tb), r1, "x"), gap_p));
         p.push(fence_op(tb.rng.chance(0.7) ? kL1Release : kL1AcqRel, fence_scope(tb)));
@@ -221,6 +223,7 @@ void run_litmus(SystemTb& tb, Shape shape, Stress stress, int iterations) {
         if (shape == Shape::kLoadBuffering) forbidden = r1->value == 1 && r2->value == 1;
         if (shape == Shape::kStoreBuffering) forbidden = r1->value == 0 && r2->value == 0;
         if (shape == Shape::kMessagePassing && r1->value == 1) run.synchronized[group]++;
+        if (r1->end - r1->accept > 100 || r2->end - r2->accept > 100) run.held[group]++;
         if (forbidden) {
           run.forbidden++;
           ERROR("litmus %s iteration %d: forbidden outcome %s (x %llx, y %llx)", shape_name(shape), iteration,
@@ -238,7 +241,8 @@ void run_litmus(SystemTb& tb, Shape shape, Stress stress, int iterations) {
   for (int group = 0; group < groups; group++) {
     std::string text;
     for (auto& entry : run.outcomes[group]) text += " [" + entry.first + "] " + std::to_string(entry.second);
-    INFO("LITMUS %s %s-slice %s:%s", shape_name(shape), group == 0 ? "same" : "cross", stress_name, text.c_str());
+    INFO("LITMUS %s %s-slice %s:%s, %d iterations with a read held over 100 cycles", shape_name(shape),
+         group == 0 ? "same" : "cross", stress_name, text.c_str(), run.held[group]);
     if (Log::get().errors) continue;
     if (run.outcomes[group].size() < 2)
       ERROR("litmus %s %s-slice: one outcome over %d iterations, so the programs never raced", shape_name(shape),

@@ -142,6 +142,8 @@ SYSTEM_TEST(random_mix_slow_slice) {
   boot(tb);
   int slow = static_cast<int>(tb.rng.range(0, kSlices - 1));
   tb.xbar.delay[slow] = {20, 80};
+  // some sms also take their responses slowly
+  for (int k = 0; k < kNumL1; k += 3) tb.sm[k]->rsp_ready = 0.3;
   MixSettings settings = default_mix(tb);
   settings.ops = 200;
   for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
@@ -392,6 +394,13 @@ SYSTEM_TEST(rsp_hold) {
   tb.run(3000);
   tb.xbar.hold_slice_rsp[link_of(5, 0)] = false;
   run_programs(tb, 200000);
+
+  // and the responses of one slice port held back from its l1
+  tb.xbar.hold_l1_rsp[link_of(3, 1)] = true;
+  for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
+  tb.run(2000);
+  tb.xbar.hold_l1_rsp[link_of(3, 1)] = false;
+  run_programs(tb, 200000);
 }
 
 // requests that the l1 or the slice answer with a bad-request status, among ordinary traffic
@@ -420,4 +429,33 @@ SYSTEM_TEST(bad_requests) {
     }
   }
   run_programs(tb, 400000);
+}
+
+// the checks themselves: an altered load value, atomic result and final image must each be reported
+SYSTEM_TEST(checker_selftest) {
+  const char* names[] = {"load value", "atomic result", "final image"};
+  for (int fault = 0; fault < 3; fault++) {
+    boot(tb);
+    MixSettings settings = default_mix(tb);
+    settings.ops = 40;
+    for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
+    tb.run(300);
+    if (fault == 0) tb.sm[1]->corrupt_load = true;
+    if (fault == 1) tb.sm[2]->corrupt_atomic = true;
+    tb.corrupt_image = fault == 2;
+    run_programs(tb, 100000);
+    Log::get().muted = true;
+    Log::get().captured = 0;
+    tb.final_check();
+    tb.checked = false;
+    tb.corrupt_image = false;
+    int captured = Log::get().captured;
+    Log::get().muted = false;
+    if (!captured) ERROR("checker self-test: an altered %s was not reported", names[fault]);
+    INFO("checker self-test: altered %s reported %d times", names[fault], captured);
+    Log::get().muted = true;
+    tb.assert_reset();
+    Log::get().muted = false;
+  }
+  boot(tb);
 }

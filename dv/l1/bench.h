@@ -147,6 +147,8 @@ class SlicePort {
   bool hold_ready = false;
   bool force_ready = false;
   int delivery = -1;
+  // responses with these tags wait until a test releases them
+  std::set<int> held_tags;
 
   // counters
   uint64_t reads = 0, writes = 0, atomics = 0, fills = 0, fills_kept = 0;
@@ -222,6 +224,7 @@ struct SmOp {
   uint64_t floor_cycle = 0;
   uint64_t first_valid = 0;
   int fence_seq = 0;
+  Sector data{};
   std::function<void(const SmOp&, const SmResponse&)> on_done;
 };
 
@@ -331,6 +334,7 @@ class Bench {
   // last slice read of each sector: accepted, and its response transferred
   std::unordered_map<uint64_t, uint64_t> read_accepted, read_answered;
   std::unordered_map<uint64_t, uint64_t> fills_of;
+  std::unordered_map<uint64_t, int> last_tag;
   uint64_t reads_in_flight = 0, max_reads_in_flight = 0;
   uint64_t inv_meets_read = 0, inv_near_fill = 0, late_hints = 0;
   void kill_tokens(uint64_t sector);

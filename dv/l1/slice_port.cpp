@@ -87,6 +87,7 @@ void SlicePort::reset() {
   presenting_ = false;
   arrival_order_.clear();
   credit_due_.clear();
+  held_tags.clear();
   requested_ = false;
   inv_queue.clear();
   sent_jobs.clear();
@@ -133,7 +134,9 @@ void SlicePort::drive() {
   if (!presenting_ && (settings.fixed_latency || rng.chance(settings.rsp_rate))) {
     std::vector<size_t> eligible;
     for (size_t i = 0; i < held_.size(); i++)
-      if (held_[i].ready_at <= bench_.cycle && bench_.memory.jobs_done(held_[i].waits)) eligible.push_back(i);
+      if (held_[i].ready_at <= bench_.cycle && bench_.memory.jobs_done(held_[i].waits) &&
+          !held_tags.count(held_[i].rsp.tag))
+        eligible.push_back(i);
     if (!eligible.empty()) {
       size_t pick = eligible[static_cast<size_t>(rng.range(0, static_cast<int64_t>(eligible.size()) - 1))];
       presented_ = held_[pick];
@@ -334,6 +337,7 @@ void SlicePort::accept(const Request& request) {
     ERROR("port %d: %s of %llx with the reserved scope", index_, req_kind_name(request.kind),
           (unsigned long long)request.addr);
 
+  bench_.last_tag[sector_of(request.addr)] = request.tag;
   Pending pending;
   pending.req = request;
   pending.accepted = bench_.cycle;

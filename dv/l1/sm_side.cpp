@@ -350,6 +350,7 @@ void SmSide::answer(const SmResponse& response) {
   op.done = true;
   op.responded = cycle;
   op.status = response.status;
+  op.data = response.data;
   op.first_valid = first_valid_ ? first_valid_ : cycle;
   responses++;
   last_response_cycle = cycle;

@@ -93,22 +93,30 @@ for it arrives in that cycle. An entry is marked by:
 
 Marks presented in a cycle apply to the entry allocated at P2 in the same
 cycle. A load merges only into a live, unmarked, installing entry of its
-sector whose fill has not arrived and that has a free load slot. The lookup
-that the pipeline reads at P1 already counts the allocation and merge that
-P2 presents in the same cycle. A frame is locked while it has a live unmarked
-installing entry, and the lookup reports the locked ways of the set.
+sector whose read response has not been taken at its slice port and that has a
+free load slot. The port reports each read response in the cycle of its
+handshake (``read_seen_o``), so a load that reaches P1 after that cycle sends
+a read of its own even while the response waits in the port's skid buffer for
+room in the fill buffer. The lookup that the pipeline reads at P1 already
+counts the allocation and merge that P2 presents in the same cycle. A frame is
+locked while it has a live unmarked installing entry, and the lookup reports
+the locked ways of the set.
 
 A fill requests its bank write only for an entry that is unmarked and
 installing. The fill of any other entry answers its loads from the fill buffer
 and never writes the bank, because by then the sector can hold a newer copy (a
 store's merge or the fill of a newer entry). A mark that arrives in the cycle
-of a granted bank write cancels only the state install.
+of the bank write cancels the write and the state install together, and the
+fill is skipped.
 
-The first answer of an entry comes at the earliest in the cycle after its
-install or skip, and the entry frees only after the answer of every load
-merged into it. A load matched at P1 while the fill had not arrived merges at
-P2 one cycle later, which can be the cycle of the install or skip, and it must
-still be answered.
+The first answer of an entry comes at the earliest in the cycle after its fill
+entered the fill buffer, and it does not wait for the install or skip. A
+merge that lands at P2 in the cycle of an answer is counted by that answer, so
+the last answer is never decided without it. The entry frees one cycle after
+both its install or skip and its last answer. Because no lookup finds an entry
+after the cycle in which its response was taken at the port, the last merge
+lands at the latest in the cycle after that handshake, which is no later than
+the cycle in which the fill enters the fill buffer.
 
 Unit ports
 ----------
@@ -204,6 +212,7 @@ small one. Each list below is the unit's port list after the clock and reset.
    // read responses from the ports
    input  logic fill_valid_i [SlicePorts], input rsp_t fill_i [SlicePorts],
    output logic fill_ready_o [SlicePorts],
+   input  logic read_seen_i [SlicePorts], input logic [ReqTagWidth-1:0] read_seen_tag_i [SlicePorts],
    input  logic [EpochWidth-1:0] epoch_i [SlicePorts],
    // bank write of a fill, granted in the same cycle
    output bank_write_t fill_write_o, input logic fill_grant_i,
@@ -246,6 +255,8 @@ small one. Each list below is the unit's port list after the clock and reset.
    output logic fill_valid_o, output rsp_t fill_o, input logic fill_ready_i,
    output logic store_rsp_valid_o, output rsp_t store_rsp_o, input logic store_rsp_ready_i,
    output logic vf_done_o, output logic [ReqTagWidth-1:0] vf_done_tag_o,
+   // read response handshake, for the merge rule of the miss unit
+   output logic read_seen_o, output logic [ReqTagWidth-1:0] read_seen_tag_o,
    // invalidation buffer
    output logic inv_head_valid_o, output inv_t inv_head_o, input logic inv_take_i,
    input  logic inv_done_i,

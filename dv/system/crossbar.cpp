@@ -40,7 +40,7 @@ void Crossbar::drive(std::array<LinkSide, kLinks>& l1, Vbxw_system_tb* top, uint
       int port = slice_port_of(j, k);
 
       // toward the l1
-      link.req_ready = static_cast<int>(link.req.items.size()) < depth;
+      link.req_ready = !hold_l1_req[link_of(k, j)] && static_cast<int>(link.req.items.size()) < depth;
       side.req_ready = link.req_ready;
       link.rsp_valid = !hold_l1_rsp[link_of(k, j)] && link.rsp.head_ready(cycle);
       side.rsp_valid = link.rsp_valid;
@@ -78,6 +78,7 @@ void Crossbar::sample(std::array<LinkSide, kLinks>& l1, Vbxw_system_tb* top, uin
           requests++;
           if (request.kind == kReqVictimFill) {
             victim_fills++;
+            if (request.epoch + 2 <= epoch[j]) old_victim_fills++;
             check_victim_fill(k, request);
           }
           if (request.sm != k)

@@ -27,6 +27,10 @@ class Crossbar {
   // the crossbar stops taking responses from a slice port, or stops handing them to an l1 port
   std::array<bool, kLinks> hold_slice_rsp{};
   std::array<bool, kLinks> hold_l1_rsp{};
+  // the crossbar takes no request from an l1 port
+  std::array<bool, kLinks> hold_l1_req{};
+  // epoch of each slice, kept up to date by the testbench
+  std::array<uint64_t, kSlices> epoch{};
 
   void reset();
   void drive(std::array<LinkSide, kLinks>& l1, Vbxw_system_tb* top, uint64_t cycle);
@@ -40,6 +44,8 @@ class Crossbar {
   // statistics
   uint64_t requests = 0;
   uint64_t victim_fills = 0;
+  // victim fills whose epoch is two or more behind their slice's when they leave the l1
+  uint64_t old_victim_fills = 0;
   uint64_t invalidations = 0;
   uint64_t acks = 0;
   uint64_t credits = 0;

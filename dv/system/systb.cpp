@@ -196,6 +196,7 @@ void SystemTb::step() {
         epoch_started_[j] = true;
         epoch_change_[j] = cycle;
         epoch_[j] = value;
+        xbar.epoch[j] = value;
       }
     }
   }
@@ -253,6 +254,7 @@ void SystemTb::assert_reset() {
     epoch_[j] = 0;
     epoch_started_[j] = false;
   }
+  xbar.epoch.fill(0);
   events_.clear();
 }
 
@@ -359,6 +361,7 @@ void SystemTb::final_check() {
     unit->rsp_ready = 0.85;
   }
   xbar.hold_l1_rsp.fill(false);
+  xbar.hold_l1_req.fill(false);
   xbar.hold_slice_rsp.fill(false);
   if (!drain()) return;
   xbar.check_drained();

@@ -459,3 +459,61 @@ SYSTEM_TEST(checker_selftest) {
   }
   boot(tb);
 }
+
+// hinted sectors evicted into the victim-fill buffer wait there across four epoch advances, while
+// another sm rewrites their lines and the slice evicts them; the fills must leave with their old
+// epoch, so that the slice drops them and the rewritten data stays
+SYSTEM_TEST(victim_fill_held_epochs) {
+  boot(tb);
+  int slice = static_cast<int>(tb.rng.range(0, kSlices - 1));
+  uint64_t base = uint64_t{0x50} << 24;
+  force_window(tb, 0, base, 30, true);
+
+  // lines of one l1 set, one slice and one slice set, in the exclusive window
+  std::vector<uint64_t> lines;
+  int l1_set = static_cast<int>(tb.rng.range(0, kL1Sets - 1));
+  uint32_t slice_set = ~0u;
+  for (uint64_t line = base / kLineBytes + static_cast<uint64_t>(l1_set); lines.size() < 17; line += kL1Sets) {
+    if (slice_of(line) != slice) continue;
+    if (slice_set == ~0u) slice_set = set_hash(line);
+    if (set_hash(line) == slice_set) lines.push_back(line);
+  }
+  std::vector<uint64_t> held(lines.begin(), lines.begin() + 4);
+  uint64_t evicting = lines[4];
+  std::vector<uint64_t> others(lines.begin() + 5, lines.end());
+
+  for (uint64_t line : held)
+    for (int s = 0; s < kSectors; s++) tb.sm[0]->push(load_op(line * kLineBytes + 32 * s, kScopeCta));
+  run_programs(tb, 20000);
+  uint64_t start = tb.epoch(slice);
+
+  // the miss that evicts one of them, with the port to the slice held
+  tb.xbar.hold_l1_req[link_of(0, slice)] = true;
+  tb.sm[0]->push(load_op(evicting * kLineBytes, kScopeCta));
+  tb.run(50);
+
+  // rewrites in the next three epochs, then the slice evicts the lines
+  for (uint64_t round = 1; round <= 3; round++) {
+    tb.run_until([&] { return tb.epoch(slice) >= start + round; }, 3 * kCfg.epoch_cycles, "an epoch advance");
+    for (uint64_t line : held)
+      for (int s = 0; s < kSectors; s++)
+        tb.sm[1]->push(store_word(line * kLineBytes + 32 * s + 4 * round, 0x7e000000u + static_cast<uint32_t>(round)));
+    tb.run_until([&] { return tb.sm[1]->idle(); }, 20000, "the rewrites");
+  }
+  for (uint64_t line : others) tb.sm[3]->push(load_op(line * kLineBytes, kScopeGpu));
+  tb.run_until([&] { return tb.sm[3]->idle(); }, 20000, "the slice evictions");
+  tb.run_until([&] { return tb.epoch(slice) >= start + 4; }, 3 * kCfg.epoch_cycles, "the fourth epoch advance");
+  tb.run(20);
+  tb.xbar.hold_l1_req[link_of(0, slice)] = false;
+  run_programs(tb, 20000);
+  tb.run(200);
+
+  // an acquire, then every sector of the lines
+  tb.sm[2]->push(fence_op(kL1Acquire, kScopeGpu));
+  for (uint64_t line : held)
+    for (int s = 0; s < kSectors; s++) tb.sm[2]->push(load_op(line * kLineBytes + 32 * s, kScopeGpu));
+  run_programs(tb, 20000);
+  INFO("victim_fill_held_epochs: %llu victim fills, %llu of them two or more epochs old",
+       (unsigned long long)tb.xbar.victim_fills, (unsigned long long)tb.xbar.old_victim_fills);
+  if (!tb.xbar.old_victim_fills) ERROR("no victim fill waited across the epoch advances");
+}

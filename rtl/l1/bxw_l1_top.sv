@@ -86,6 +86,8 @@ module bxw_l1_top
   logic [MaxMissIdWidth-1:0] miss_merge_index;
   logic [ReqTagWidth-1:0] miss_merge_tag;
   logic fill_valid[Cfg.SlicePorts];
+  logic read_seen[Cfg.SlicePorts];
+  logic [ReqTagWidth-1:0] read_seen_tag[Cfg.SlicePorts];
   rsp_t fill[Cfg.SlicePorts];
   logic fill_ready[Cfg.SlicePorts];
   bank_write_t fill_write;
@@ -235,6 +237,8 @@ module bxw_l1_top
       .fill_valid_i     (fill_valid),
       .fill_i           (fill),
       .fill_ready_o     (fill_ready),
+      .read_seen_i      (read_seen),
+      .read_seen_tag_i  (read_seen_tag),
       .epoch_i          (port_epoch),
       .fill_write_o     (fill_write),
       .fill_grant_i     (fill_grant),
@@ -303,6 +307,8 @@ module bxw_l1_top
         .store_rsp_ready_i(store_rsp_ready[port]),
         .vf_done_o        (vf_done[port]),
         .vf_done_tag_o    (vf_done_tag[port]),
+        .read_seen_o      (read_seen[port]),
+        .read_seen_tag_o  (read_seen_tag[port]),
         .inv_head_valid_o (inv_head_valid[port]),
         .inv_head_o       (inv_head[port]),
         .inv_take_i       (inv_take[port]),

@@ -807,6 +807,13 @@ The times are those of ``make model-l1-pipeline`` and
 ``MODEL_RUMUR_FLAGS``, on an 8-core machine that other jobs kept busy. Most of
 each run is the liveness proof that follows the search.
 
+A configuration of ``l1-pipeline`` with two writes by other SMs, so that a
+second invalidation can follow the first and a second write can join a live
+job, and without atomics, system-scope loads and failed reads, was run once
+in the same way. It found no error, hit every cover and proved liveness, with
+3,950,285 states and 14,731,724 rules fired in 322 s. It is not one of the
+``make model`` runs because it takes longer than five minutes.
+
 Each rule that the model names was also switched off in turn, in the run where
 it can be reached. A switched-off rule that leaves a cover unreachable makes the
 run fail on that cover and skip the liveness proof, so the result below names

@@ -294,6 +294,12 @@ expects a hit, a miss or a merge.
    * - ``l1_model_marked_fill_write``
      - A marked read answered after a newer read installed the store's bytes
      - Pipeline model counterexample (marked fill writes no bank)
+   * - ``l1_fill_starved_by_stores``
+     - A miss of bank 0 answered in two phases of a stream of GPU-scope stores
+       to a tracked copy in bank 0, then a load of the sector 30 cycles after
+       the response
+     - Slice responses (fill waits for its bank), a fault of the miss unit's
+       own bench
    * - ``l1_review_stale_tag``
      - A load two cycles behind the miss that evicts its line, a load of the
        other sector two cycles behind a miss, a store and an acquire one cycle
@@ -399,7 +405,9 @@ line the least recently used and check the data of every line of the set
 afterwards, whichever was evicted. The order of reads against stores of one
 line is checked through the values that loads return and through the rule
 that a read serves a load accepted after the last write sent, not by matching
-each read to its load. Loads that merge and loads that hit are told apart only
+each read to its load. The specification bounds a fill's wait for its bank (``FillWaitLimit``) but
+gives no bound from the response to the install at the ports, so
+``l1_fill_starved_by_stores`` allows 30 cycles. Loads that merge and loads that hit are told apart only
 by the read responses of their sector, so the GPU-scope promise for hits is
 applied only to loads answered without a response of their sector after their
 acceptance. The slice models do not model the slice's capacity, budgets or

@@ -121,3 +121,51 @@ L1_TEST(l1_model_marked_fill_write) {
             (unsigned long long)(slice_reads(bench) - reads));
   }
 }
+
+// a fill of bank 0 against a stream of stores that read and write bank 0 in alternate cycles
+L1_TEST(l1_fill_starved_by_stores) {
+  boot(bench);
+  quiet_slice(bench);
+  bench.slice.perform_max = 0;
+  bench.slice.delivery = kDeliverTracked;
+  const uint64_t install_bound = 30;
+  for (int phase = 0; phase < 4; phase++) {
+    uint64_t stored = fresh_line(bench);
+    run_request(bench, load_of(addr_of(stored, 0), kScopeCta));
+    uint64_t line = fresh_line(bench);
+    uint64_t sector = sector_of(addr_of(line, 0));
+    SlicePort& port = port_of(bench, line);
+
+    // the store stream keeps the sm request valid in every cycle
+    bool streaming = true;
+    bench.hooks.push_back([&bench, &streaming, stored] {
+      if (streaming && bench.sm.queue.empty())
+        bench.sm.issue(store_of(addr_of(stored, 0), static_cast<uint32_t>(bench.rng.next()) | 1u,
+                                random_sector(bench), kScopeGpu));
+    });
+    bench.run(20);
+    uint64_t start = bench.cycle;
+    int miss = bench.sm.issue(load_of(addr_of(line, 0), kScopeCta));
+    wait_read(bench, sector, start);
+    int tag = bench.last_tag[sector];
+    port.held_tags.insert(tag);
+    bench.run(static_cast<uint64_t>(10 + phase));
+    port.held_tags.erase(tag);
+    bench.run_until([&] { return bench.read_answered[sector] > start; }, 100, "the response of the miss");
+    uint64_t response = bench.read_answered[sector];
+    wait_done(bench, miss, 200);
+    bench.run_until([&] { return bench.cycle >= response + install_bound; }, 100, "the install bound");
+
+    // a load of the sector behind the bound hits while the stream goes on
+    uint64_t reads = slice_reads(bench);
+    int hit = bench.sm.issue(load_of(addr_of(line, 0), kScopeCta));
+    wait_done(bench, hit, 200);
+    if (slice_reads(bench) != reads)
+      ERROR("phase %d: a load issued %llu cycles after the response of its sector still missed during a store "
+            "stream to the same bank",
+            phase, (unsigned long long)install_bound);
+    streaming = false;
+    bench.hooks.clear();
+    wait_quiet(bench);
+  }
+}

@@ -227,6 +227,7 @@ L1_TEST(l1_reset_traffic) {
     uint64_t line = bench.sm.lines[static_cast<size_t>(bench.rng.range(0, 17))];
     SlicePort& port = port_of(bench, line);
     port.hold_ready = true;
+    uint64_t reads = slice_reads(bench);
     int first = bench.sm.issue(load_of(line * kLineBytes, static_cast<int>(bench.rng.range(0, 2))));
     bench.wait_ready(20);
     bench.run(1);
@@ -234,8 +235,11 @@ L1_TEST(l1_reset_traffic) {
       ERROR("first request after reset accepted @%llu, sm_req_ready_o rose @%llu",
             (unsigned long long)bench.sm.ops[first].accepted, (unsigned long long)bench.ready_cycle());
     bench.run(static_cast<uint64_t>(kCfg.sets + 16));
+    if (bench.sm.ops[first].done) ERROR("a load answered after reset while its slice port was not ready, from a copy");
     port.hold_ready = false;
     wait_done(bench, first, 2000);
+    // the l1 holds no copy after reset, so the first load was read from the slice
+    if (slice_reads(bench) == reads) ERROR("the first load after reset sent no read");
   }
   bench.sm.traffic = true;
   bench.run(1000);

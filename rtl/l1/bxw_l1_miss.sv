@@ -473,6 +473,8 @@ module bxw_l1_miss
   a_merge_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_valid_i |-> !arrived_past_q[merge_index] && !responded_past_q[merge_index]);
+  a_response_before_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_take |-> responded_q[fill_entry]);
   a_merge_not_freed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_valid_i |-> !(head_done && head_entry == merge_index));

@@ -267,8 +267,9 @@ expects a hit, a miss or a merge.
      - A miss with every way of its set held by outstanding reads
      - Miss with every way held
    * - ``l1_race_hint_expiry``
-     - Hints aged by two advances, a response two epochs late, an advance in
-       the cycle of the install, then evictions
+     - Hints aged by two advances of their port or by three of another port,
+       a response two epochs late, an advance in the cycle of the install,
+       then evictions
      - Hint expiry, Epochs and hints
    * - ``l1_race_fill_store``
      - Own and other SMs' stores racing buffered victim fills

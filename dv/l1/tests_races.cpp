@@ -297,13 +297,13 @@ L1_TEST(l1_race_hint_expiry) {
       bench.run(1);
     }
   };
-  for (int round = 0; round < 12; round++) {
+  for (int round = 0; round < 15; round++) {
     for (auto& port : bench.ports) port->next_epoch_at = kNever;
     int set = static_cast<int>(bench.rng.range(0, kL1.sets - 1));
     uint64_t line = bench.line_at(0x4000 + bench.rng.range(0, 1 << 20), set);
     uint64_t sector = sector_of(addr_of(line, 0));
     SlicePort& port = port_of(bench, line);
-    int variant = round % 4;
+    int variant = round % 5;
     if (variant == 2) {
       // the response arrives two epochs after its read was performed
       bench.slice.latency_min = bench.slice.latency_max = 30;
@@ -332,10 +332,12 @@ L1_TEST(l1_race_hint_expiry) {
     } else {
       expect_reads(bench, load_of(addr_of(line, 0)), 1, "load");
       if (variant == 1) advance(port, 2);
+      // the advances of another slice port leave the hint alone
+      if (variant == 4) advance(*bench.ports[static_cast<size_t>((slice_port_of(line) + 1) % kL1.slice_ports)], 3);
     }
     bench.slice.latency_min = 3;
     bench.slice.latency_max = 8;
-    bool expired = variant != 0;
+    bool expired = variant != 0 && variant != 4;
     expect_reads(bench, load_of(addr_of(line, 0), kScopeCta), 0, "cta load of a hinted or expired copy");
     // four new lines of the set evict the old one
     uint64_t before = bench.fills_of[sector];
@@ -344,6 +346,9 @@ L1_TEST(l1_race_hint_expiry) {
     finish_round(bench);
     uint64_t sent = bench.fills_of[sector] - before;
     if (!expired) control_fills += sent;
+    if (variant == 4 && !sent)
+      ERROR("round %d: no victim fill of %llx after three advances of another port's epoch", round,
+            (unsigned long long)sector);
     if (expired && sent) ERROR("round %d: a victim fill of %llx after its hint expired", round, (unsigned long long)sector);
     if (variant == 1) {
       run_request(bench, fence_of(kAcquire, kScopeGpu));

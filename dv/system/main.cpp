@@ -50,6 +50,7 @@ int main(int argc, char** argv) {
     ERROR("exception: %s", error.what());
   }
   tb.check_assertions();
+  if (!Log::get().errors) tb.write_coverage(name);
   int errors = Log::get().errors;
   if (!errors) tb.print_figures();
   std::printf("TEST %s system seed %llu %s: %d errors, %llu cycles, %llu loads and %llu bytes checked\n",

@@ -1,10 +1,14 @@
 #include "systb.h"
 
 #include <cstdio>
+#include <cstdlib>
 
 #include "Vbxw_system_tb.h"
 #include "log.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 SystemTb::SystemTb(uint64_t seed, int argc, char** argv)
     : rng(seed * 0x9e3779b97f4a7c15ULL + 11),
@@ -395,6 +399,24 @@ void SystemTb::final_check() {
   INFO("final image: %zu lines read back; %llu loads, %llu writes and %llu atomics in the last era",
        lines.size(), (unsigned long long)ref.load_count(), (unsigned long long)ref.write_count(),
        (unsigned long long)ref.atomic_count());
+}
+
+void SystemTb::write_coverage(const std::string& test) {
+#if VM_COVERAGE
+  const char* folder = std::getenv("BXW_COVERAGE_DIR");
+  if (!folder || !*folder) {
+    ERROR("coverage build run without BXW_COVERAGE_DIR");
+    return;
+  }
+  std::string path = std::string(folder) + "/system." + test + ".dat";
+  context_->coveragep()->write(path);
+  if (FILE* file = std::fopen(path.c_str(), "r"))
+    std::fclose(file);
+  else
+    ERROR("cannot write %s", path.c_str());
+#else
+  (void)test;
+#endif
 }
 
 void SystemTb::print_figures() const {

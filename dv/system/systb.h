@@ -69,6 +69,8 @@ class SystemTb {
   void measure(const std::string& name, double value) { figures_.push_back({name, value}); }
   void print_figures() const;
   void check_assertions();
+  // coverage builds only: the counts of a passing test go to BXW_COVERAGE_DIR
+  void write_coverage(const std::string& test);
 
   Vbxw_system_tb* top = nullptr;
 

@@ -260,12 +260,12 @@ constexpr int kSlowIterations = 20;
 // a throttled slice holds stores for up to a window each, so these runs are shorter
 constexpr int kThrottledIterations = 10;
 
-SYSTEM_TEST(litmus_mp) { run_litmus(tb, Shape::kMessagePassing, Stress::kNone, kIterations); }
-SYSTEM_TEST(litmus_mp_slow) { run_litmus(tb, Shape::kMessagePassing, Stress::kSlow, kSlowIterations); }
-SYSTEM_TEST(litmus_mp_throttled) { run_litmus(tb, Shape::kMessagePassing, Stress::kThrottled, kThrottledIterations); }
-SYSTEM_TEST(litmus_lb) { run_litmus(tb, Shape::kLoadBuffering, Stress::kNone, kIterations); }
-SYSTEM_TEST(litmus_lb_slow) { run_litmus(tb, Shape::kLoadBuffering, Stress::kSlow, kSlowIterations); }
-SYSTEM_TEST(litmus_lb_throttled) { run_litmus(tb, Shape::kLoadBuffering, Stress::kThrottled, kThrottledIterations); }
-SYSTEM_TEST(litmus_sb) { run_litmus(tb, Shape::kStoreBuffering, Stress::kNone, kIterations); }
-SYSTEM_TEST(litmus_sb_slow) { run_litmus(tb, Shape::kStoreBuffering, Stress::kSlow, kSlowIterations); }
-SYSTEM_TEST(litmus_sb_throttled) { run_litmus(tb, Shape::kStoreBuffering, Stress::kThrottled, kThrottledIterations); }
+SYSTEM_TEST(sys_litmus_mp) { run_litmus(tb, Shape::kMessagePassing, Stress::kNone, kIterations); }
+SYSTEM_TEST(sys_litmus_mp_slow) { run_litmus(tb, Shape::kMessagePassing, Stress::kSlow, kSlowIterations); }
+SYSTEM_TEST(sys_litmus_mp_throttled) { run_litmus(tb, Shape::kMessagePassing, Stress::kThrottled, kThrottledIterations); }
+SYSTEM_TEST(sys_litmus_lb) { run_litmus(tb, Shape::kLoadBuffering, Stress::kNone, kIterations); }
+SYSTEM_TEST(sys_litmus_lb_slow) { run_litmus(tb, Shape::kLoadBuffering, Stress::kSlow, kSlowIterations); }
+SYSTEM_TEST(sys_litmus_lb_throttled) { run_litmus(tb, Shape::kLoadBuffering, Stress::kThrottled, kThrottledIterations); }
+SYSTEM_TEST(sys_litmus_sb) { run_litmus(tb, Shape::kStoreBuffering, Stress::kNone, kIterations); }
+SYSTEM_TEST(sys_litmus_sb_slow) { run_litmus(tb, Shape::kStoreBuffering, Stress::kSlow, kSlowIterations); }
+SYSTEM_TEST(sys_litmus_sb_throttled) { run_litmus(tb, Shape::kStoreBuffering, Stress::kThrottled, kThrottledIterations); }

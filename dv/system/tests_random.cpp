@@ -115,7 +115,7 @@ static bool run_programs(SystemTb& tb, uint64_t timeout) {
       timeout, "the programs to finish");
 }
 
-SYSTEM_TEST(random_mix) {
+SYSTEM_TEST(sys_random_mix) {
   boot(tb);
   MixSettings settings = default_mix(tb);
   for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
@@ -124,7 +124,7 @@ SYSTEM_TEST(random_mix) {
 
 // few lines in two l1 sets, more of them than the ways, at full rate: evictions, invalidations and
 // own stores keep meeting outstanding reads
-SYSTEM_TEST(random_mix_hot) {
+SYSTEM_TEST(sys_random_mix_hot) {
   boot(tb);
   for (int j = 0; j < kSlices; j++) tb.xbar.delay[j] = {1, 2};
   for (auto& unit : tb.sm) unit->rsp_ready = 1.0;
@@ -138,7 +138,7 @@ SYSTEM_TEST(random_mix_hot) {
   run_programs(tb, 400000);
 }
 
-SYSTEM_TEST(random_mix_slow_slice) {
+SYSTEM_TEST(sys_random_mix_slow_slice) {
   boot(tb);
   int slow = static_cast<int>(tb.rng.range(0, kSlices - 1));
   tb.xbar.delay[slow] = {20, 80};
@@ -150,7 +150,7 @@ SYSTEM_TEST(random_mix_slow_slice) {
   run_programs(tb, 400000);
 }
 
-SYSTEM_TEST(random_mix_throttled) {
+SYSTEM_TEST(sys_random_mix_throttled) {
   boot(tb);
   int slow = static_cast<int>(tb.rng.range(0, kSlices - 1));
   tb.apb_write(slow, reg::kBudget, 1);
@@ -163,7 +163,7 @@ SYSTEM_TEST(random_mix_throttled) {
 
 // every sm adds to the same words; beside the serial order of the reference model, the final sums
 // are computed here from the operands alone
-SYSTEM_TEST(same_address_atomics) {
+SYSTEM_TEST(sys_same_address_atomics) {
   boot(tb);
   uint64_t words[kSlices];
   uint64_t expected[kSlices] = {};
@@ -206,7 +206,7 @@ constexpr uint32_t kFlagMark = 0xf1a90000u;
 
 // one producer rewrites a buffer and then a flag with the round number; every consumer that reads
 // round r from the flag after its acquire must read round r or later from each buffer word
-SYSTEM_TEST(producer_consumer) {
+SYSTEM_TEST(sys_producer_consumer) {
   boot(tb);
   std::vector<uint64_t> buffer;
   for (int i = 0; i < 8; i++) buffer.push_back(tb.fresh_line(i % kSlices) * kLineBytes + 4 * (i % 8));
@@ -260,7 +260,7 @@ SYSTEM_TEST(producer_consumer) {
 
 // the policy flips between forced inclusive and forced exclusive under traffic, so lines with sharers
 // and hinted copies of one region meet, and lines change mode with invalidations in flight
-SYSTEM_TEST(random_mix_mode_switch) {
+SYSTEM_TEST(sys_random_mix_mode_switch) {
   boot(tb);
   MixSettings settings = default_mix(tb);
   settings.ops = 250;
@@ -286,7 +286,7 @@ SYSTEM_TEST(random_mix_mode_switch) {
 
 // reads of an exclusive region come back hinted; a pool larger than the l1's ways in a few sets
 // makes the l1s evict hinted sectors and hand them back, while other sms store to the same lines
-SYSTEM_TEST(exclusive_victims) {
+SYSTEM_TEST(sys_exclusive_victims) {
   boot(tb);
   uint64_t base = uint64_t{0x40} << 24;
   force_window(tb, 0, base, 20, true);
@@ -318,7 +318,7 @@ SYSTEM_TEST(exclusive_victims) {
 
 // everything is reset together in mid-traffic, twice; the request presented when each l1 first
 // accepts after the reset is taken in that cycle and answered correctly
-SYSTEM_TEST(reset_traffic) {
+SYSTEM_TEST(sys_reset_traffic) {
   boot(tb);
   MixSettings settings = default_mix(tb);
   settings.ops = 1000;
@@ -346,7 +346,7 @@ SYSTEM_TEST(reset_traffic) {
 }
 
 // every kind of request presented from the first cycle after each reset
-SYSTEM_TEST(reset_first_access) {
+SYSTEM_TEST(sys_reset_first_access) {
   for (int round = 0; round < 3; round++) {
     tb.assert_reset();
     tb.run(static_cast<uint64_t>(tb.rng.range(2, 10)));
@@ -370,7 +370,7 @@ SYSTEM_TEST(reset_first_access) {
 
 // an sm response port held not ready, then one slice response port held by the crossbar, each for a
 // long stretch under traffic; invalidations must keep being acknowledged meanwhile
-SYSTEM_TEST(rsp_hold) {
+SYSTEM_TEST(sys_rsp_hold) {
   boot(tb);
   MixSettings settings = default_mix(tb);
   std::vector<uint64_t> held(settings.lines.begin(), settings.lines.begin() + 16);
@@ -404,7 +404,7 @@ SYSTEM_TEST(rsp_hold) {
 }
 
 // requests that the l1 or the slice answer with a bad-request status, among ordinary traffic
-SYSTEM_TEST(bad_requests) {
+SYSTEM_TEST(sys_bad_requests) {
   boot(tb);
   MixSettings settings = default_mix(tb);
   settings.ops = 40;
@@ -432,7 +432,7 @@ SYSTEM_TEST(bad_requests) {
 }
 
 // the checks themselves: an altered load value, atomic result and final image must each be reported
-SYSTEM_TEST(checker_selftest) {
+SYSTEM_TEST(sys_checker_selftest) {
   const char* names[] = {"load value", "atomic result", "final image"};
   for (int fault = 0; fault < 3; fault++) {
     boot(tb);
@@ -463,7 +463,7 @@ SYSTEM_TEST(checker_selftest) {
 // hinted sectors evicted into the victim-fill buffer wait there across four epoch advances, while
 // another sm rewrites their lines and the slice evicts them; the fills must leave with their old
 // epoch, so that the slice drops them and the rewritten data stays
-SYSTEM_TEST(victim_fill_held_epochs) {
+SYSTEM_TEST(sys_victim_fill_held_epochs) {
   boot(tb);
   int slice = static_cast<int>(tb.rng.range(0, kSlices - 1));
   uint64_t base = uint64_t{0x50} << 24;

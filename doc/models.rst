@@ -794,12 +794,12 @@ Results
    * - ``l1-pipeline``
      - 2,705,093
      - 10,548,497
-     - 212 s
+     - 232 s
      - No error, every cover hit, liveness proved
    * - ``l1-pipeline-evict``
      - 2,154,325
      - 8,078,762
-     - 220 s
+     - 217 s
      - No error, every cover hit, liveness proved
 
 The times are those of ``make model-l1-pipeline`` and

@@ -7,7 +7,6 @@ const
   PORT_DEPTH : 2;
   REQUESTS : 3;
   OTHER_WRITES : 1;
-  SLICE_EVICTS : 0;
   ATOMICS : true;
   ACQUIRES : true;
   SYSTEM_LOADS : true;
@@ -38,10 +37,8 @@ type
   own_t : 0..REQUESTS;
   version_t : 0..OTHER_WRITES+REQUESTS;
   writes_t : 0..OTHER_WRITES;
-  evicts_t : 0..SLICE_EVICTS;
   queue_t : 0..PORT_DEPTH-1;
   queue_count_t : 0..PORT_DEPTH;
-  store_count_t : 0..STORE_ENTRIES;
 
   kind_e : enum { KindLoad, KindStore, KindAtomic, KindAcquire };
   scope_e : enum { ScopeCta, ScopeGpu, ScopeSystem };
@@ -158,7 +155,6 @@ var
   job : job_e;
   credits : 0..1;
   other_writes : writes_t;
-  evicts : evicts_t;
 
   -- reference state
   requests : array [request_t] of request_rec_t;
@@ -176,11 +172,6 @@ procedure clear_entry(var e : entry_rec_t);
 begin
   undefine e;
   e.valid := false;
-end;
-
-function is_sm(o : op_t) : boolean;
-begin
-  return o.source = SourceSm;
 end;
 
 function is_load(o : op_t) : boolean;
@@ -853,7 +844,6 @@ begin
   job := JobNone;
   credits := 1;
   other_writes := 0;
-  evicts := 0;
   undefine requests;
 end;
 
@@ -1002,15 +992,6 @@ ruleset x : sector_t do
       acknowledged[x] := version[x];
     end;
   end;
-end;
-
-rule "slice evicts the line"
-  evicts < SLICE_EVICTS & sharer & job = JobNone
-==>
-begin
-  evicts := evicts + 1;
-  sharer := false;
-  job := JobToSend;
 end;
 
 rule "slice sends an invalidation"

@@ -108,6 +108,9 @@ module bxw_l1_port
   logic      [  InvCountWidth-1:0] inv_stored_q;
   logic      [  InvCountWidth-1:0] inv_waiting_q;
   logic                            inv_write;
+  logic      [InvPointerWidth-1:0] inv_write_next;
+  logic      [InvPointerWidth-1:0] inv_take_next;
+  logic      [InvPointerWidth-1:0] inv_done_next;
   logic                            ack_valid_q;
   logic      [       JobWidth-1:0] ack_job_q;
   logic      [       JobWidth-1:0] done_job;
@@ -115,11 +118,6 @@ module bxw_l1_port
 
   logic      [     EpochWidth-1:0] epoch_q;
   logic                            advance_q;
-
-  function automatic logic [InvPointerWidth-1:0] next_inv_pointer(
-      logic [InvPointerWidth-1:0] pointer);
-    return (32'(pointer) == Cfg.InvEntries - 1) ? '0 : pointer + 1'b1;
-  endfunction
 
   // request queue
   bxw_fifo #(
@@ -230,6 +228,9 @@ module bxw_l1_port
                    (!rsp_empty && (rsp_head.tag_class == TagNone));
 
   // invalidation buffer
+  assign inv_write_next = (32'(inv_write_q) == Cfg.InvEntries - 1) ? '0 : inv_write_q + 1'b1;
+  assign inv_take_next = (32'(inv_take_q) == Cfg.InvEntries - 1) ? '0 : inv_take_q + 1'b1;
+  assign inv_done_next = (32'(inv_done_q) == Cfg.InvEntries - 1) ? '0 : inv_done_q + 1'b1;
   assign inv_write = inv_valid_i && (32'(inv_stored_q) < Cfg.InvEntries);
   assign inv_head_valid_o = (inv_waiting_q != '0);
   assign inv_head_o = inv_entries_q[inv_take_q];
@@ -252,13 +253,13 @@ module bxw_l1_port
       inv_waiting_q <= '0;
     end else begin
       if (inv_write) begin
-        inv_write_q <= next_inv_pointer(inv_write_q);
+        inv_write_q <= inv_write_next;
       end
       if (inv_take_i) begin
-        inv_take_q <= next_inv_pointer(inv_take_q);
+        inv_take_q <= inv_take_next;
       end
       if (inv_done_i) begin
-        inv_done_q <= next_inv_pointer(inv_done_q);
+        inv_done_q <= inv_done_next;
       end
       inv_stored_q  <= inv_stored_q + InvCountWidth'(inv_write) - InvCountWidth'(inv_done_i);
       inv_waiting_q <= inv_waiting_q + InvCountWidth'(inv_write) - InvCountWidth'(inv_take_i);

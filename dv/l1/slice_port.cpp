@@ -460,11 +460,14 @@ void SlicePort::perform(Pending& pending) {
 
   if (request.kind == kReqWrite) {
     response.kind = kRspWriteAck;
-    if (pending.fail) {
+    // a failed fill performs nothing, but a system-scope store whose write-through fails stays performed
+    bool written_through = pending.fail && request.scope == kScopeSystem && rng.chance(0.5);
+    if (pending.fail && !written_through) {
       response.status = kStatusBusError;
       respond(pending, response, {}, kReqWrite);
       return;
     }
+    if (pending.fail) response.status = kStatusBusError;
     int version = memory.write(sector, request.mask, request.data, bench_.cycle, pending.op);
     record.stored = true;
     record.store_epoch = epoch;

@@ -71,7 +71,8 @@ which its acknowledge could be sent.
   ``AmoFadd``) are answered with ``StatusBadRequest``. A system-scope atomic
   first invalidates this L1 if it is a sharer.
 * Reads, stores and atomics fail with ``StatusBusError`` at chosen rates and
-  are then not performed.
+  are then not performed, except that half of the failed system-scope stores
+  stay performed, as after a failed write-through.
 * Another SM's stores are performed at random on the lines of the test, and
   timed against read responses of their line. A store to a line of which
   this L1 is a sharer sends an invalidation and is acknowledged when it is

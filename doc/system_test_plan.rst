@@ -236,6 +236,10 @@ Tests
      - Reserved scope, kinds 6 and 7, misaligned atomics and atomics that the slice refuses, among traffic
      - ``StatusBadRequest`` for each
      - Request checks
+   * - ``sys_bus_errors``
+     - Fills failed by memory at random under traffic, a fifth of the requests at system scope
+     - Some SM responses with ``StatusBusError``; a failed store counts as possibly performed
+     - Responses, Stores and atomics (error drops the copy)
    * - ``sys_reset_traffic``
      - Reset of every block twice in mid-traffic, then a load or store presented from the first cycle
      - First access after each reset
@@ -270,9 +274,9 @@ Not checked
 
 * No performance target is measured here; the L1's own testbench measures
   them.
-* The memory models inject no AXI error, so no load, store or atomic is
-  answered with ``StatusBusError`` and the rules for error responses are not
-  exercised at system level.
+* Only fill errors are injected. A failed write-back or write-through may lose
+  acknowledged data, as the slice's specification allows, so write errors are
+  left to the slice's and the L1's own testbenches.
 * A GPU-scope load that hits a tracked copy cannot be told from one merged into
   an outstanding read at the ports, so the stronger promise for hits (Load
   values) is not checked.

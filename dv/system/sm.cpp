@@ -200,6 +200,7 @@ void Sm::complete(Pending& pending, const SmResponse& response, uint64_t cycle) 
     ERROR("sm%d: %s tag %d to %llx answered with response kind %d", index_, l1_kind_name(op.kind), pending.tag,
           (unsigned long long)op.addr, response.kind);
   bool ok = response.status == kStatusOk;
+  if (response.status == kStatusBusError) bus_errors++;
   if (!((op.allowed >> response.status) & 1u))
     ERROR("sm%d: %s tag %d to %llx (scope %d) got status %s", index_, l1_kind_name(op.kind), pending.tag,
           (unsigned long long)op.addr, op.scope, status_name(response.status));
@@ -248,7 +249,14 @@ void Sm::complete_checked(Pending& pending, const SmResponse& response, uint64_t
       }
     }
   } else if (op.kind == kL1Store) {
-    if (pending.write >= 0) ref_.ack_write(pending.write, cycle, ok);
+    // a store that failed in its fill was not performed, but one that failed in its write-through
+    // was, so either outcome stays possible for later loads and the image
+    if (pending.write >= 0) {
+      if (ok)
+        ref_.ack_write(pending.write, cycle, true);
+      else
+        ref_.mark_uncertain(pending.write, cycle);
+    }
   } else if (op.kind == kL1Atomic) {
     uint64_t value = 0;
     for (int i = 0; i < 8; i++) value |= uint64_t{response.data.b[i]} << (8 * i);

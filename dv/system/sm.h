@@ -76,6 +76,7 @@ class Sm {
   uint64_t accepted = 0;
   uint64_t responses = 0;
   uint64_t loads = 0;
+  uint64_t bus_errors = 0;
   uint64_t first_ready = 0;
   uint64_t first_accept = 0;
   bool first_ready_presented = false;

@@ -57,6 +57,8 @@ struct MixSettings {
   double system_scope = 0.08;
   double cta_scope = 0.3;
   int max_gap = 4;
+  // statuses allowed for loads, stores and atomics
+  unsigned allowed = kAllowOk;
 };
 
 void push_random_mix(SystemTb& tb, int l1, const MixSettings& settings);

@@ -88,6 +88,7 @@ void push_random_mix(SystemTb& tb, int l1, const MixSettings& settings) {
       op = fence_op(kinds[rng.range(0, 2)], scope);
     }
     op.gap = rng.chance(0.5) ? 0 : static_cast<int>(rng.range(0, settings.max_gap));
+    if (op.kind <= kL1Atomic) op.allowed = settings.allowed;
     unit.push(op);
   }
 }
@@ -516,4 +517,47 @@ SYSTEM_TEST(sys_victim_fill_held_epochs) {
   INFO("victim_fill_held_epochs: %llu victim fills, %llu of them two or more epochs old",
        (unsigned long long)tb.xbar.victim_fills, (unsigned long long)tb.xbar.old_victim_fills);
   if (!tb.xbar.old_victim_fills) ERROR("no victim fill waited across the epoch advances");
+}
+
+// memory fails some fills under traffic, so loads, stores and atomics waiting for them get a bus
+// error and are not performed. Write errors are not injected, because a failed write-back or
+// write-through may lose acknowledged data, as the slice's specification allows.
+SYSTEM_TEST(sys_bus_errors) {
+  boot(tb);
+  MixSettings settings = default_mix(tb);
+  settings.ops = 250;
+  settings.system_scope = 0.2;
+  settings.allowed = kAllowOk | kAllowBusError;
+  for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
+  uint64_t injected = 0;
+  tb.hooks.push_back([&tb, &settings, &injected] {
+    if (tb.cycle % 150) return;
+    uint64_t line = settings.lines[tb.rng.range(0, static_cast<int64_t>(settings.lines.size()) - 1)];
+    tb.mem[slice_of(line)]->fail_read(line);
+    injected++;
+  });
+  run_programs(tb, 400000);
+  tb.hooks.clear();
+
+  // errors still waiting for a transaction are taken by reads that expect them
+  for (int round = 0; round < 8; round++) {
+    int pending = 0;
+    for (auto& memory : tb.mem) pending += memory->pending_read_errors();
+    if (!pending) break;
+    for (size_t i = 0; i < settings.lines.size(); i++) {
+      SmOp op = load_op(settings.lines[i] * kLineBytes, kScopeSystem);
+      op.allowed = kAllowOk | kAllowBusError;
+      op.record = false;
+      tb.sm[i % kNumL1]->push(op);
+    }
+    run_programs(tb, 100000);
+  }
+  uint64_t failed = 0;
+  uint64_t answered = 0;
+  for (auto& memory : tb.mem) failed += memory->read_error_count;
+  for (auto& unit : tb.sm) answered += unit->bus_errors;
+  INFO("sys_bus_errors: %llu errors injected, %llu taken by fills, %llu sm responses with a bus error",
+       (unsigned long long)injected, (unsigned long long)failed, (unsigned long long)answered);
+  if (!answered) ERROR("no sm request was answered with a bus error");
+  tb.final_check();
 }

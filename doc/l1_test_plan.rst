@@ -360,7 +360,7 @@ it. The figures below are from one ``make test-l1`` run of both builds.
      - Worst of 60 lone invalidations, half under random SM traffic, arrival
        to acknowledge
      - <= 8
-     - 5
+     - 6
      - 5
    * - ``invalidations_sunk_per_cycle`` (``l1_perf_inv_sink``)
      - One port sends whenever it holds a credit, SM idle, arrivals per cycle

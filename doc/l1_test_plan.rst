@@ -213,7 +213,7 @@ expects a hit, a miss or a merge.
        ``l1_random_untracked``, ``l1_random_hinted``, ``l1_random_errors``,
        ``l1_random_invalidations``, ``l1_random_backpressure``,
        ``l1_random_conflict``, ``l1_random_dense``, ``l1_random_slow``,
-       ``l1_random_long``
+       ``l1_random_inv_storm``, ``l1_random_long``
      - Random traffic of every kind, each with its own delivery, error rate,
        invalidation rate, back-pressure, epoch length, latency or address pool
      - Load values, Fences, Ordering, Requests that meet

@@ -160,6 +160,22 @@ L1_TEST(l1_random_slow) {
   run_mix(bench, mix);
 }
 
+// invalidations on every port in most cycles, with the sm's traffic going on
+L1_TEST(l1_random_inv_storm) {
+  other_writers(bench, 3.0);
+  bench.slice.random_inv = 0.3;
+  bench.slice.evict = 0.05;
+  bench.slice.delivery = kDeliverTracked;
+  bench.slice.latency_min = 1;
+  bench.slice.latency_max = 12;
+  bench.sm.settings.rate = 1.0;
+  bench.sm.settings.rsp_ready = 0.9;
+  Mix mix;
+  mix.cycles = 5000;
+  mix.min_loads = 40;
+  run_mix(bench, mix);
+}
+
 // every setting drawn from the seed
 L1_TEST(l1_random_sweep) {
   Rng& rng = bench.rng;

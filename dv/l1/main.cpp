@@ -12,12 +12,35 @@
 #include "log.h"
 #include "tests.h"
 
-// field positions of the slice's tables and the sizes of the l1 package's structs
+// bit positions from the field tables of the two specifications
 static bool check_layouts() {
-  bool ok = req_layout().width() == 406 && rsp_layout().width() == 318 && inv_layout().width() == 46 &&
-            ack_layout().width() == 5 && sm_req_layout().width() == 354 && sm_rsp_layout().width() == 268;
-  ok = ok && req_layout().field("tag").lsb == 389 && rsp_layout().field("tracked").lsb == 305 &&
-       sm_req_layout().field("kind").lsb == 351 && sm_rsp_layout().field("tag").lsb == 256;
+  struct Expected {
+    const Layout& layout;
+    const char* field;
+    int lsb;
+    int width;
+  } expected[] = {
+      {sm_req_layout(), "kind", 351, 3},   {sm_req_layout(), "scope", 349, 2},  {sm_req_layout(), "tag", 341, 8},
+      {sm_req_layout(), "addr", 293, 48},  {sm_req_layout(), "mask", 261, 32},  {sm_req_layout(), "data", 5, 256},
+      {sm_req_layout(), "amo_op", 1, 4},   {sm_req_layout(), "amo_size", 0, 1}, {sm_rsp_layout(), "kind", 266, 2},
+      {sm_rsp_layout(), "status", 264, 2}, {sm_rsp_layout(), "tag", 256, 8},    {sm_rsp_layout(), "data", 0, 256},
+      {req_layout(), "kind", 404, 2},      {req_layout(), "scope", 402, 2},     {req_layout(), "sm", 397, 5},
+      {req_layout(), "tag", 389, 8},       {req_layout(), "addr", 341, 48},     {req_layout(), "mask", 309, 32},
+      {req_layout(), "data", 53, 256},     {req_layout(), "amo_op", 49, 4},     {req_layout(), "amo_size", 48, 1},
+      {req_layout(), "epoch", 0, 48},      {rsp_layout(), "kind", 316, 2},      {rsp_layout(), "status", 314, 2},
+      {rsp_layout(), "tag", 306, 8},       {rsp_layout(), "tracked", 305, 1},   {rsp_layout(), "hint", 304, 1},
+      {rsp_layout(), "epoch", 256, 48},    {rsp_layout(), "data", 0, 256},      {inv_layout(), "line", 5, 41},
+      {inv_layout(), "job", 0, 5},         {ack_layout(), "job", 0, 5}};
+  bool ok = sm_req_layout().width() == 354 && sm_rsp_layout().width() == 268 && req_layout().width() == 406 &&
+            rsp_layout().width() == 318 && inv_layout().width() == 46 && ack_layout().width() == 5;
+  for (auto& entry : expected) {
+    auto& field = entry.layout.field(entry.field);
+    if (field.lsb != entry.lsb || field.width != entry.width) {
+      std::printf("layout: field %s at [%d +: %d], specification [%d +: %d]\n", entry.field, field.lsb, field.width,
+                  entry.lsb, entry.width);
+      ok = false;
+    }
+  }
   return ok;
 }
 

@@ -116,7 +116,9 @@ the last answer is never decided without it. The entry frees one cycle after
 both its install or skip and its last answer. Because no lookup finds an entry
 after the cycle in which its response was taken at the port, the last merge
 lands at the latest in the cycle after that handshake, which is no later than
-the cycle in which the fill enters the fill buffer.
+the cycle in which the fill enters the fill buffer. An acquire can meet an
+entry whose loads have all been answered and whose fill has not been
+installed, and its mark keeps that fill from installing.
 
 Unit ports
 ----------

@@ -22,7 +22,7 @@ const
   RULE_STORE_HOLD : true;
   RULE_STORE_TRACKED_ONLY : true;
   RULE_ACQUIRE_WAITS : true;
-  RULE_ANSWER_AFTER_DONE : true;
+  RULE_FREE_AFTER_ANSWER : true;
   RULE_MARKED_FILL_NO_WRITE : true;
 
 type
@@ -386,6 +386,7 @@ var
   granted : entry_t;
   same_cycle_mark : boolean;
   answering : boolean;
+  free : boolean;
   answered_entry : entry_t;
   enter : boolean;
   r : request_t;
@@ -589,14 +590,12 @@ begin
                         old2.sector = old_entries[granted].sector);
   end;
 
-  -- answers of merged loads, one per cycle
+  -- answers of merged loads, one per cycle, from the fill buffer whether or
+  -- not the fill has been installed
   answering := false;
   for e : entry_t do
     if !answering & old_entries[e].valid & old_entries[e].answered < old_entries[e].count &
-       (old_entries[e].fill = FillDone |
-        (!RULE_ANSWER_AFTER_DONE & old_entries[e].fill = FillArrived &
-         (grant & granted = e | !old_entries[e].install | old_entries[e].marked |
-          old_entries[e].failed))) then
+       (old_entries[e].fill = FillArrived | old_entries[e].fill = FillDone) then
       answering := true;
       answered_entry := e;
     end;
@@ -660,6 +659,9 @@ begin
       if !entries[e].marked & entries[e].fill != FillDone then
         cover true "outstanding read marked";
       end;
+      if mark_all & !entries[e].marked & entries[e].install & entries[e].fill = FillArrived then
+        cover true "acquire marks a fill that waits to install";
+      end;
       entries[e].marked := true;
     end;
   end;
@@ -709,15 +711,24 @@ begin
     end;
   end;
 
-  -- answer, and free the entry after its last load
+  -- answer; the entry frees a cycle after its install or skip and its last answer
   if answering then
     r := old_entries[answered_entry].loads[old_entries[answered_entry].answered];
     answer(r, old_entries[answered_entry].data, old_entries[answered_entry].failed);
     entries[answered_entry].answered := entries[answered_entry].answered + 1;
-    if entries[answered_entry].answered = old_entries[answered_entry].count then
-      assert !(is_load(old2) & old2.merge & old2.entry = answered_entry)
-             "load merged into an entry freed in the same cycle";
-      clear_entry(entries[answered_entry]);
+  end;
+  for e : entry_t do
+    if old_entries[e].valid then
+      if RULE_FREE_AFTER_ANSWER then
+        free := old_entries[e].fill = FillDone & old_entries[e].answered = old_entries[e].count;
+      else
+        free := entries[e].fill = FillDone & entries[e].answered = old_entries[e].count;
+      end;
+      if free then
+        assert !(is_load(old2) & old2.merge & old2.entry = e)
+               "load merged into an entry freed in the same cycle";
+        clear_entry(entries[e]);
+      end;
     end;
   end;
 

@@ -85,8 +85,9 @@ which its acknowledge could be sent.
 * Victim fills are kept or dropped by the slice's rules: epoch two or more
   behind or ahead, a store or atomic of any SM on the line in the fill's epoch
   or later, a live job on the line, or the sector still valid in the slice.
-* ``epoch_i`` advances by one every 4,096 cycles, or every 8 to 300 cycles in
-  the tests that need hints to age, a few cycles apart on the ports.
+* ``epoch_i`` advances by one every 4,096 cycles, a few cycles apart on the
+  ports, or much more often (every 5 to 300 cycles, or in chosen cycles) in
+  the tests that age hints.
 
 SM-side driver
 ~~~~~~~~~~~~~~

@@ -147,7 +147,8 @@ program and the other two hold copies of both lines and store to other sectors
 of them at random times, so that the program's stores need invalidations and
 its reads can meet invalidations outstanding. Before the race every SM of the
 group loads *x* and *y* at random, and the two programs start after random
-gaps of up to 4, 40 or 250 cycles. Loads are CTA or GPU scope at random, and
+gaps of up to 4, 40 or 250 cycles, four times as long on a slowed or
+throttled slice. Loads are CTA or GPU scope at random, and
 stores CTA, GPU or system scope. Fences are GPU scope, or system scope in one
 case of five.
 
@@ -249,7 +250,7 @@ Tests
      - First access after each reset
      - Clock and reset
    * - ``sys_rsp_hold``
-     - An SM response port held not ready for 4,000 cycles, a slice response port for 3,000 and an L1 response port for 2,000, each under traffic
+     - An SM response port held not ready for 2,500 cycles, a slice response port for 2,000 and an L1 response port for 1,500, each under traffic
      - Acknowledge bound while held
      - Response port held not ready
    * - ``sys_checker_selftest``

@@ -48,7 +48,12 @@ test-system:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory $(SYSTEM_BIN) || true
 	@$(SYSTEM_RUNNER) --build system=$(SYSTEM_BIN)
 
-# the same harness under plain verilator with line and branch coverage
+# the same harness under plain verilator with line and branch coverage; the counts of each passing
+# test are left in $(SYSTEM_BUILD)/verilator/data
+test-system-verilator: SYSTEM_LOGS = $(SYSTEM_BUILD)/verilator/logs
 test-system-verilator:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory SYSTEM_TOOL="$(VERILATOR)" \
-	  SYSTEM_BUILD=$(SYSTEM_BUILD)/verilator SYSTEM_EXTRA_VFLAGS="$(SYSTEM_COVER_VFLAGS)" SYSTEM_OPT= test-system
+	  SYSTEM_BUILD=$(SYSTEM_BUILD)/verilator SYSTEM_EXTRA_VFLAGS="$(SYSTEM_COVER_VFLAGS)" system-binary || true
+	@rm -rf $(SYSTEM_BUILD)/verilator/data && mkdir -p $(SYSTEM_BUILD)/verilator/data
+	@BXW_COVERAGE_DIR=$(SYSTEM_BUILD)/verilator/data $(SYSTEM_RUNNER) \
+	  --build system=$(SYSTEM_BUILD)/verilator/Vbxw_system_tb

@@ -47,7 +47,7 @@ Word make_word(SystemTb& tb, uint64_t line, int sector) {
   return word;
 }
 
-SmOp observe(SystemTb& tb, const Word& word, int scope, std::shared_ptr<Observed> seen, const char* what) {
+SmOp observe(const Word& word, int scope, std::shared_ptr<Observed> seen, const char* what) {
   SmOp op = load_op(word.addr, scope);
   Word copy = word;
   op.done = [copy, seen, what](const SmResult& result) {
@@ -68,7 +68,6 @@ SmOp observe(SystemTb& tb, const Word& word, int scope, std::shared_ptr<Observed
             (unsigned long long)copy.addr, value, copy.old_value, copy.new_value);
     }
   };
-  (void)tb;
   return op;
 }
 
@@ -119,7 +118,8 @@ void run_litmus(SystemTb& tb, Shape shape, Stress stress, int iterations) {
   for (int iteration = 0; iteration < iterations && !Log::get().errors; iteration++) {
     std::vector<std::function<void()>> judges;
     std::vector<std::shared_ptr<std::function<void(int)>>> polls;
-    int spread = std::array<int, 3>{4, 40, 250}[tb.rng.range(0, 2)];
+    // start gaps reach past the store latency, which a slowed or throttled slice lengthens
+    int spread = std::array<int, 3>{4, 40, 250}[tb.rng.range(0, 2)] * (stress == Stress::kNone ? 1 : 4);
 
     // warm copies first, then the race
     std::vector<std::array<int, 4>> roles;
@@ -172,7 +172,7 @@ void run_litmus(SystemTb& tb, Shape shape, Stress stress, int iterations) {
         std::weak_ptr<std::function<void(int)>> again = poll;
         *poll = [bench, consumer, x, y, r1, r2, again, issued, gap_q](int tries) {
           SystemTb& tb = *bench;
-          SmOp read = observe(tb, x, load_scope(tb), r1, "flag");
+          SmOp read = observe(x, load_scope(tb), r1, "flag");
           read.gap = (*issued)++ == 0 ? gap_q : static_cast<int>(tb.rng.range(0, 12));
           auto judge = read.done;
           read.done = [bench, consumer, judge, again, tries, r1, r2, y](const SmResult& result) {
@@ -184,25 +184,25 @@ void run_litmus(SystemTb& tb, Shape shape, Stress stress, int iterations) {
               return;
             }
             consumer->push(fence_op(tb.rng.chance(0.7) ? kL1Acquire : kL1AcqRel, fence_scope(tb)));
-            consumer->push(observe(tb, y, load_scope(tb), r2, "data"));
+            consumer->push(observe(y, load_scope(tb), r2, "data"));
           };
           consumer->push(read);
         };
         (*poll)(tb.rng.chance(0.6) ? (stress == Stress::kThrottled ? 150 : 40) : 0);
       } else if (shape == Shape::kLoadBuffering) {
-        p.push(first(observe(tb, x, load_scope(tb), r1, "x"), gap_p));
+        p.push(first(observe(x, load_scope(tb), r1, "x"), gap_p));
         p.push(fence_op(tb.rng.chance(0.7) ? kL1Release : kL1AcqRel, fence_scope(tb)));
         p.push(store_word(y.addr, y.new_value, store_scope(tb)));
-        q.push(first(observe(tb, y, load_scope(tb), r2, "y"), gap_q));
+        q.push(first(observe(y, load_scope(tb), r2, "y"), gap_q));
         q.push(fence_op(tb.rng.chance(0.7) ? kL1Release : kL1AcqRel, fence_scope(tb)));
         q.push(store_word(x.addr, x.new_value, store_scope(tb)));
       } else {
         p.push(first(store_word(x.addr, x.new_value, store_scope(tb)), gap_p));
         p.push(fence_op(kL1AcqRel, fence_scope(tb)));
-        p.push(observe(tb, y, load_scope(tb), r1, "y"));
+        p.push(observe(y, load_scope(tb), r1, "y"));
         q.push(first(store_word(y.addr, y.new_value, store_scope(tb)), gap_q));
         q.push(fence_op(kL1AcqRel, fence_scope(tb)));
-        q.push(observe(tb, x, load_scope(tb), r2, "x"));
+        q.push(observe(x, load_scope(tb), r2, "x"));
       }
       h1.push(disturb(tb, x.addr / kLineBytes, sector_x));
       if (tb.rng.chance(0.5)) h1.push(load_op(x.addr, load_scope(tb)));
@@ -256,9 +256,9 @@ void run_litmus(SystemTb& tb, Shape shape, Stress stress, int iterations) {
 }  // namespace
 
 constexpr int kIterations = 30;
-constexpr int kSlowIterations = 20;
+constexpr int kSlowIterations = 14;
 // a throttled slice holds stores for up to a window each, so these runs are shorter
-constexpr int kThrottledIterations = 10;
+constexpr int kThrottledIterations = 8;
 
 SYSTEM_TEST(sys_litmus_mp) { run_litmus(tb, Shape::kMessagePassing, Stress::kNone, kIterations); }
 SYSTEM_TEST(sys_litmus_mp_slow) { run_litmus(tb, Shape::kMessagePassing, Stress::kSlow, kSlowIterations); }

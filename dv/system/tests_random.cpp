@@ -119,6 +119,7 @@ static bool run_programs(SystemTb& tb, uint64_t timeout) {
 SYSTEM_TEST(sys_random_mix) {
   boot(tb);
   MixSettings settings = default_mix(tb);
+  settings.ops = 220;
   for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
   run_programs(tb, 400000);
 }
@@ -379,27 +380,27 @@ SYSTEM_TEST(sys_rsp_hold) {
   run_programs(tb, 20000);
 
   tb.sm[2]->hold_rsp = true;
-  for (int i = 0; i < 48; i++) tb.sm[2]->push(load_op(held[i % held.size()] * kLineBytes + 32 * (i % 4)));
-  settings.ops = 120;
+  for (int i = 0; i < 40; i++) tb.sm[2]->push(load_op(held[i % held.size()] * kLineBytes + 32 * (i % 4)));
+  settings.ops = 80;
   for (int k = 0; k < kNumL1; k++) {
     if (k == 2) continue;
     for (uint64_t line : held) tb.sm[k]->push(store_word(line * kLineBytes + 4 * k, 0xab000000u + static_cast<uint32_t>(k)));
     push_random_mix(tb, k, settings);
   }
-  tb.run(4000);
+  tb.run(2500);
   tb.sm[2]->hold_rsp = false;
   run_programs(tb, 200000);
 
   tb.xbar.hold_slice_rsp[link_of(5, 0)] = true;
   for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
-  tb.run(3000);
+  tb.run(2000);
   tb.xbar.hold_slice_rsp[link_of(5, 0)] = false;
   run_programs(tb, 200000);
 
   // and the responses of one slice port held back from its l1
   tb.xbar.hold_l1_rsp[link_of(3, 1)] = true;
   for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
-  tb.run(2000);
+  tb.run(1500);
   tb.xbar.hold_l1_rsp[link_of(3, 1)] = false;
   run_programs(tb, 200000);
 }

@@ -38,6 +38,12 @@ registered state of the models only, outputs are sampled before the rising
 edge, and the models update on the handshakes seen there. ``rst_ni`` is shared
 by every block and asserted between two edges.
 
+Every 61 cycles the harness flips ``sm_req_valid_i``, ``sm_rsp_ready_i``,
+``req_ready_i`` and ``rsp_valid_i`` of every L1 between two evaluations of the
+low clock phase and then restores them. ``sm_req_ready_o``, the SM response,
+the slice requests and ``rsp_ready_o`` must not change, as the L1
+specification states under Handshakes.
+
 Crossbar
 ~~~~~~~~
 

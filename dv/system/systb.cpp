@@ -176,6 +176,8 @@ void SystemTb::step() {
     link.ack = from_port(top->l1_ack_o[l]);
   }
 
+  if (powered_ && rst_n_ && cycle % 61 == 0) probe_independence();
+
   if (!powered_) {
     // state before the first reset is arbitrary
   } else if (!rst_n_) {
@@ -210,6 +212,51 @@ void SystemTb::step() {
   top->eval();
   context_->timeInc(1);
   check_assertions();
+}
+
+// the outputs that the specifications declare independent of an input are compared with that input
+// flipped, between the two evaluations of one low clock phase, and the inputs are then restored
+void SystemTb::probe_independence() {
+  std::array<CData, kNumL1> sm_ready, sm_valid;
+  std::array<CData, kLinks> req_valid, rsp_ready;
+  std::array<Bits, kNumL1> sm_rsp;
+  std::array<Bits, kLinks> req;
+  for (int k = 0; k < kNumL1; k++) {
+    sm_ready[k] = top->sm_req_ready_o[k];
+    sm_valid[k] = top->sm_rsp_valid_o[k];
+    sm_rsp[k] = from_port(top->sm_rsp_o[k]);
+  }
+  for (int l = 0; l < kLinks; l++) {
+    req_valid[l] = top->l1_req_valid_o[l];
+    req[l] = from_port(top->l1_req_o[l]);
+    rsp_ready[l] = top->l1_rsp_ready_o[l];
+  }
+
+  auto flip = [this] {
+    for (int k = 0; k < kNumL1; k++) {
+      top->sm_req_valid_i[k] = !top->sm_req_valid_i[k];
+      top->sm_rsp_ready_i[k] = !top->sm_rsp_ready_i[k];
+    }
+    for (int l = 0; l < kLinks; l++) {
+      top->l1_req_ready_i[l] = !top->l1_req_ready_i[l];
+      top->l1_rsp_valid_i[l] = !top->l1_rsp_valid_i[l];
+    }
+  };
+  flip();
+  top->eval();
+  for (int k = 0; k < kNumL1; k++) {
+    if (top->sm_req_ready_o[k] != sm_ready[k]) ERROR("l1 %d: sm_req_ready_o follows sm_req_valid_i", k);
+    if (top->sm_rsp_valid_o[k] != sm_valid[k] || from_port(top->sm_rsp_o[k]).w != sm_rsp[k].w)
+      ERROR("l1 %d: the sm response follows sm_rsp_ready_i", k);
+  }
+  for (int l = 0; l < kLinks; l++) {
+    if (top->l1_req_valid_o[l] != req_valid[l] || from_port(top->l1_req_o[l]).w != req[l].w)
+      ERROR("l1 %d port %d: the slice request follows req_ready_i", l / kSlices, l % kSlices);
+    if (top->l1_rsp_ready_o[l] != rsp_ready[l])
+      ERROR("l1 %d port %d: rsp_ready_o follows rsp_valid_i", l / kSlices, l % kSlices);
+  }
+  flip();
+  top->eval();
 }
 
 void SystemTb::check_assertions() {

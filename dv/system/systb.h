@@ -76,6 +76,7 @@ class SystemTb {
 
  private:
   void check_reset_outputs();
+  void probe_independence();
   void copy_memory_ports(int slice, bool inputs);
 
   VerilatedContext* context_ = nullptr;

@@ -642,11 +642,14 @@ line evicts the other. The model contains:
   store's bank write, the hit responses, the acknowledge and the completion of
   the fence;
 * miss entries with line, sector, install, mark, merged loads, fill phase and
-  answers, one answer per cycle from the cycle after the install or skip;
+  answers, one answer per cycle from the fill buffer without waiting for the
+  install, and the entry freed a cycle after both its install or skip and its
+  last answer;
 * the fill path, in which a read response waits for a cycle in which P2 and P3
   leave its bank free and may wait any number of cycles longer, writes the
   bank only for an unmarked installing entry, and loses its install to a mark
-  that arrives in the cycle of the write;
+  that arrives in the cycle of the write (the model keeps that bank write,
+  which the design cancels as well);
 * an invalidation buffer of one entry and one link credit, acknowledged at P3,
   with the credit returned in the next cycle.
 
@@ -704,7 +707,8 @@ Cover points show that the runs reach the races: tag words forwarded from P2
 and from P3, a merge into the entry allocated in the same cycle, an
 outstanding read marked, an entry marked in the cycle of its allocation, a
 newer read marking an older one, a marked tracked fill not installed, an
-install lost to a mark in the same cycle, a fill waiting for its bank, a store
+install lost to a mark in the same cycle, an acquire marking a fill that waits
+to install, a fill waiting for its bank, a store
 updating a tracked copy, an acquire dropping an untracked copy, a CTA-scope
 load hitting an untracked copy and, with two lines, a miss whose only way is
 locked. A cover that is never hit fails the run.
@@ -765,8 +769,10 @@ Decisions made in the model
 These choices were made where the design was silent, and the first two are now
 rules of the SM L1 design (Miss entries and marks).
 
-* The first answer of a miss entry comes in the cycle after its install or
-  skip at the earliest, so that a load that P1 matched to the entry before its
+* A miss entry answers its loads from the fill buffer without waiting for the
+  install or skip, from the cycle in which its response arrives (one cycle
+  earlier than the design), and frees a cycle after both its install or skip
+  and its last answer, so that a load that P1 matched to the entry before its
   fill arrived is still answered (case 1 below).
 * A fill writes the bank only for an unmarked installing entry. A mark that
   arrives in the cycle of a granted write cancels the state install only, and
@@ -774,8 +780,8 @@ rules of the SM L1 design (Miss entries and marks).
 * The sector state read at P1 does not see an install made on the same edge,
   and P1 takes effect at the end of its cycle, so the operation behind sees it.
 * A fill whose entry is marked, or was allocated without install, is skipped
-  in the cycle after its response arrives. Fills whose banks are free are
-  granted in entry order.
+  at the end of the cycle in which its response arrives. Fills whose banks are
+  free are granted in entry order.
 * The tag RAM is not reset. It starts with line 0's tag under an invalid frame.
 * The floors of a load are taken on the edge of its acceptance, before the
   answers and acknowledges of that edge.
@@ -792,14 +798,14 @@ Results
      - Time
      - Result
    * - ``l1-pipeline``
-     - 2,705,093
-     - 10,548,497
-     - 232 s
+     - 2,438,156
+     - 9,620,056
+     - 210 s
      - No error, every cover hit, liveness proved
    * - ``l1-pipeline-evict``
-     - 2,154,325
-     - 8,078,762
-     - 217 s
+     - 2,017,498
+     - 7,598,720
+     - 174 s
      - No error, every cover hit, liveness proved
 
 The times are those of ``make model-l1-pipeline`` and
@@ -811,8 +817,8 @@ A configuration of ``l1-pipeline`` with two writes by other SMs, so that a
 second invalidation can follow the first and a second write can join a live
 job, and without atomics, system-scope loads and failed reads, was run once
 in the same way. It found no error, hit every cover and proved liveness, with
-3,950,285 states and 14,731,724 rules fired in 322 s. It is not one of the
-``make model`` runs because it takes longer than five minutes.
+3,601,352 states and 13,531,343 rules fired in 235 s. It is not one of the
+``make model`` runs, which keep two configurations of this model.
 
 Each rule that the model names was also switched off in turn, in the run where
 it can be reached. A switched-off rule that leaves a cover unreachable makes the
@@ -836,47 +842,48 @@ the first error reported.
    * - Marks apply to the entry allocated at P2 in the same cycle
        (``RULE_MARK_P2_ALLOC``)
      - ``l1-pipeline``
-     - Fails after 111,854 states: a store one cycle behind the miss of its
+     - Fails after 115,111 states: a store one cycle behind the miss of its
        sector leaves the miss entry unmarked, the read returns tracked from
        before the store and installs, and the tracked copy is older than the
        store
    * - A mark wins over an install in the same cycle (``RULE_MARK_WINS``)
      - ``l1-pipeline``
-     - Fails after 190,682 states: the same store reaches P1 in the cycle in
+     - Fails after 185,682 states: the same store reaches P1 in the cycle in
        which the fill installs
    * - The allocation at P2 locks its way for the operation behind
        (``RULE_LOCK_P2_ALLOC``)
      - ``l1-pipeline-evict``
-     - Fails after 39,528 states: a miss of line 1 directly behind a miss of
+     - Fails after 40,081 states: a miss of line 1 directly behind a miss of
        line 0 takes the way, and line 0's fill installs into line 1's frame
    * - A load or store directly behind a store is held one cycle
        (``RULE_STORE_HOLD``)
      - ``l1-pipeline``
-     - Fails after 558,931 states: a load directly behind a store to a
+     - Fails after 528,880 states: a load directly behind a store to a
        tracked copy reads the bank in the cycle of the store's write and
        misses the store
    * - A new entry marks the older entries of its sector
        (``RULE_NEWER_MARKS_OLDER``)
      - ``l1-pipeline``
-     - No error (only the rule's own cover fails), with 2,622,459 states. An
+     - No error (only the rule's own cover fails), with 2,365,041 states. An
        older read that returns after a newer one can only be untracked here,
        because a write between the two reads invalidates a tracked one, and
        the acquire drops it
    * - A store updates only a tracked copy (``RULE_STORE_TRACKED_ONLY``)
      - ``l1-pipeline``
-     - No error, with 2,714,455 states. The rule is needed for failed
+     - No error, with 2,446,850 states. The rule is needed for failed
        stores, which the model does not have
    * - An acquire waits for earlier responses (``RULE_ACQUIRE_WAITS``)
      - ``l1-pipeline``
-     - No error, with 2,925,850 states. The rule protects the order seen by
+     - No error, with 2,629,162 states. The rule protects the order seen by
        other SMs
-   * - Answers begin after the install or skip (``RULE_ANSWER_AFTER_DONE``)
+   * - The entry frees a cycle after its last answer
+       (``RULE_FREE_AFTER_ANSWER``)
      - ``l1-pipeline``
-     - Fails after 44,200 states (case 1)
+     - Fails after 44,713 states (case 1)
    * - Only an unmarked installing fill writes the bank
        (``RULE_MARKED_FILL_NO_WRITE``)
      - ``l1-pipeline``
-     - Fails after 1,557,628 states (case 2)
+     - Fails after 1,405,420 states (case 2)
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -896,12 +903,12 @@ specification states their outcome (Requests that meet).
        taken from the slice port, sees no fill, and merges at P2 in the
        next cycle. In that cycle the fill installs and the entry answers its
        first load.
-     - With only one load counted, the entry frees in the cycle in which the
-       second load merges into it, so the second load is never answered.
-     - The first answer of an entry comes in the cycle after its install or
-       skip at the earliest, and the entry frees only after every merged
-       load has been answered. A load that merges as the read's response
-       arrives gets that read's data.
+     - When the entry frees in the cycle of that answer, decided with one
+       load counted, the second load merges into a freed entry and is never
+       answered.
+     - An answer counts a merge of the same cycle, and the entry frees a
+       cycle after both its install or skip and its last answer. A load that
+       merges as the read's response arrives gets that read's data.
    * - 2. A load misses and allocates entry E0, whose read returns tracked. A
        second load of the sector reads the sector state in the cycle of
        E0's install, misses and allocates E1. A store directly behind it

@@ -354,7 +354,7 @@ line are read out into the victim-fill buffer. Each entry holds one sector,
 its data and the full 48-bit epoch of the hinted read response that installed
 it, rebuilt at read-out from the two epoch bits kept with the sector and the
 ``epoch_i`` of the line's slice port. A hinted sector finds a free entry or is
-dropped without a request; when fewer entries are free than sectors are read
+dropped without a request. When fewer entries are free than sectors are read
 out, which sectors are kept is not specified. A buffered victim fill is sent
 when the request queue of its slice port has room, and its entry frees at the
 victim acknowledge.

@@ -754,7 +754,7 @@ What the model leaves out
   ``StatusBadRequest``.
 * One slice port. The round robin over ports, the SM request after every
   ``InvBurst`` invalidations and the intake hold of a starved fill are not
-  modelled; the free delay of a fill stands for the bank arbitration.
+  modelled. The free delay of a fill stands for the bank arbitration.
 * The SM response queue. A response counts as transferred when it is given.
 * Each run has one write by another SM, so at most one invalidation is live
   and a second write never joins a live job. A one-off run with two writes and

@@ -1,8 +1,9 @@
 Protocol models
 ===============
 
-The coherence protocol and the tag pipeline are checked by two Murphi models
-in ``model/``, which rumur turns into C verifiers. ``make model`` generates,
+The slice's coherence protocol and tag pipeline, and the SM L1 pipeline, are
+checked by three Murphi models in ``model/``, which rumur turns into C
+verifiers. ``make model`` generates,
 compiles (``-O2 -mcx16``) and runs every configuration below. A run fails when
 the verifier reports an error, exits with any other status, or has not
 finished after five minutes. The target is not part of CI.

@@ -261,3 +261,112 @@ suite, listed as a known issue.
        the read slots of a held line, then a system-scope atomic, a read and
        four stores of the line behind them), ``budget_throttle``, and
        ``hunt_one_line`` over seeds 4001 to 4060 in both builds
+
+SM L1
+-----
+
+The plan of the SM L1 was reviewed before its pipeline was written by a
+reviewer who had no part in it and read the requirements, the plan and the
+slice's interface specification. Cases L1 to L5 are that review. L6 and L7 were
+found by tests while the L1 was built, and L8 and L9 by the SM L1 pipeline
+model, whose rule checks switch each rule off in turn (Protocol models). Each
+case held for the plan or the design in which it was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A miss retags a way at P2 in the cycle in which a load of the evicted
+       line reads the set at P0. The RAM returns the old word and P1 forwarded
+       only the operation one ahead, so the load keeps the frame now tagged
+       with the new line, and the old line's fill is installed under the new
+       tag. A store or acquire at P1 also missed the entry allocated at P2.
+     - Data corruption
+     - P1 forwards the tag writes of P2 and P3, and the marks of P1 apply to
+       the entry allocated at P2 in the same cycle.
+     - ``l1_review_stale_tag``, ``l1_race_load_behind_miss``, and the
+       ``l1-pipeline`` and ``l1-pipeline-evict`` model runs, which fail with
+       either forward or the mark on the allocated entry switched off
+   * - L2
+     - An SM loads a flag held at a throttled slice, acquires (answered at
+       once) and loads the data, while another SM writes the data, releases
+       and writes the flag. The flag load returns the new value and the data
+       load the old one.
+     - Synchronization broken
+     - A release, an acquire-release and a GPU- or system-scope acquire wait
+       for the responses of every earlier load, store and atomic, and every
+       fence blocks later requests until it has taken effect.
+     - ``sys_litmus_mp``, ``sys_litmus_lb`` and ``sys_litmus_sb``, each also
+       with a slowed slice (``_slow``) and a throttled one (``_throttled``),
+       and the fence rule of the L1 testbench's reference model in every L1
+       test
+   * - L3
+     - A victim fill waits in the buffer over four epoch advances. Its epoch,
+       rebuilt from two stored bits when it is sent, comes out recent, and the
+       slice keeps it over a newer store of another SM.
+     - Data corruption
+     - The full epoch is rebuilt at read-out, while the hint is at most one
+       epoch old, and kept in the buffer.
+     - ``l1_review_victim_epoch``, ``sys_victim_fill_held_epochs``
+   * - L4
+     - A store merges into an untracked copy of a line that the slice no
+       longer holds. The slice's fill fails, the store is not performed, and
+       later CTA-scope loads hit the merged bytes.
+     - Wrong value with ok status
+     - A store updates only a tracked copy and drops an untracked or hinted
+       one, an error acknowledge drops the sector, and the specification
+       allows a load between a store and its error acknowledge to return the
+       store's bytes.
+     - ``l1_review_failed_store``
+   * - L5
+     - Thirty-two invalidations buffered over four ports take about 36 cycles
+       to be acknowledged through one pipeline slot, and a steady stream from
+       two ports stops SM requests.
+     - Missed target, SM starved
+     - The 8-cycle bound is stated for one port, n invalidations buffered at
+       once are acknowledged within 4 + n + n/8 cycles, and one SM request
+       takes a slot after every eight invalidations in a row.
+     - ``l1_review_inv_burst``, ``l1_perf_inv_latency``,
+       ``l1_perf_inv_sink``
+   * - L6
+     - A load accepted after the response of its sector's read had been taken
+       at the slice port, while the fill still waited for the SM response
+       port, merged into that read. It took the read's bus error, or, as a
+       GPU-scope load, returned data older than a store of another SM
+       acknowledged before it was accepted.
+     - Data corruption, wrong status
+     - The port reports each read response in the cycle of its handshake,
+       and an entry takes no merge from the cycle after.
+     - ``l1_race_merge_after_response``, ``l1_random_errors``,
+       ``l1_random_sweep.7`` and ``l1_random_sweep.8``
+   * - L7
+     - A miss waits for its bank while the SM streams stores to a tracked copy
+       in the same bank. The one-cycle hold of a starved fill fell on a cycle
+       that intake already held behind a store, so the fill waited for the
+       whole stream.
+     - Performance, unbounded wait
+     - A starved fill holds SM operations until its write is granted.
+     - ``l1_fill_starved_by_stores``
+   * - L8
+     - An entry frees in the cycle of its last answer while a load merges
+       into it at P2 in that cycle. The merged load is never answered.
+     - Lost response
+     - The answer that would be the last counts a merge of the same cycle,
+       and an entry frees only in a cycle after its last answer.
+     - ``l1_model_merge_at_install``, ``l1_race_merge_after_response``, and
+       the model's rule check
+   * - L9
+     - A read marked by the L1's own store returns after a newer read of the
+       sector installed the store's bytes as tracked, and its fill writes the
+       bank. The tracked copy loses the store for good.
+     - Data corruption
+     - A fill writes its bank only for an unmarked installing entry, and a
+       mark in the cycle of the write cancels the write with the install.
+     - ``l1_model_marked_fill_write``, ``l1_race_reads_out_of_order``, and
+       the model's rule check

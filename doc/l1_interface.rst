@@ -44,7 +44,7 @@ Field                  Large    Small    Meaning
 ``FillEntries``        4        4        Read responses waiting to install
 ``InvBurst``           8        8        Invalidations in a row before one SM request
 ``FillWaitLimit``      16       16       Cycles a fill waits for its bank before the
-                                         SM requests are held for one cycle
+                                         SM requests are held until it is written
 =====================  =======  =======  ===============================================
 
 ``InvEntries`` equals the slice's ``Cfg.LinkCredits``. The slice-side

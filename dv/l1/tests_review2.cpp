@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstring>
 
 #include "log.h"
 #include "tests.h"
@@ -89,6 +90,11 @@ L1_TEST(l1_review2_fence_address) {
       ERROR("round %d: a hit on port %d behind a cta-scope acquire was not answered within 40 cycles", round, other);
     if (round % 2 == 1 && fence_op.done)
       ERROR("round %d: a cta-scope acquire-release was answered before the loads ahead of it", round);
+    // the specification does not say whether a bad request of a line on a full port waits, so it is only logged
+    int bad = bench.sm.issue(load_of(addr_of(fresh_line(bench, blocked), 0), kScopeRsvd));
+    bench.run(30);
+    INFO("round %d: a reserved-scope load of a line on the full port was %s within 30 cycles", round,
+         bench.sm.ops[bad].done ? "answered" : "not answered");
     port.hold_ready = false;
     wait_quiet(bench);
   }
@@ -490,5 +496,106 @@ L1_TEST(l1_review2_fence_after_bad) {
       ERROR("round %d: a %s answered @%llu, before the load ahead of it @%llu", round,
             sm_kind_name(ops[fence].req.kind), (unsigned long long)ops[fence].responded,
             (unsigned long long)ops[slow].responded);
+  }
+}
+
+// error acknowledges of two stores that updated tracked copies, handed over on two slice ports in one cycle
+L1_TEST(l1_review2_two_error_acks) {
+  boot(bench);
+  quiet_slice(bench);
+  bench.slice.delivery = kDeliverTracked;
+  bench.sm.settings.rsp_ready = 1.0;
+  for (int round = 0; round < 8; round++) {
+    int ports = std::min(kL1.slice_ports, 2 + round % 3);
+    std::vector<uint64_t> addrs;
+    std::vector<Sector> stored;
+    for (int port = 0; port < ports; port++) {
+      uint64_t addr = addr_of(fresh_line(bench, port), round % 2 ? port % 4 : round % 4);
+      Sector old_data = run_request(bench, load_of(addr, kScopeGpu)).data;
+      Sector data{};
+      for (int byte = 0; byte < kSectorBytes; byte++) data.b[byte] = static_cast<uint8_t>(~old_data.b[byte]);
+      addrs.push_back(addr);
+      stored.push_back(data);
+    }
+    wait_quiet(bench);
+
+    bench.slice.write_error = 1.0;
+    bench.slice.latency_min = bench.slice.latency_max = 30;
+    std::vector<int> stores;
+    for (int port = 0; port < ports; port++)
+      stores.push_back(bench.sm.issue(store_of(addrs[static_cast<size_t>(port)], ~0u, stored[static_cast<size_t>(port)])));
+    bench.run_until([&] { return bench.sm.queue.empty() && !bench.sm.presenting(); }, 100, "the stores to be accepted");
+    bench.run(12);
+    for (int port = 0; port < ports; port++)
+      bench.ports[static_cast<size_t>(port)]->held_tags.insert(bench.last_tag[sector_of(addrs[static_cast<size_t>(port)])]);
+    bench.run(30);
+    for (int port = 0; port < ports; port++) bench.ports[static_cast<size_t>(port)]->held_tags.clear();
+    bench.run_until(
+        [&] {
+          for (int id : stores)
+            if (!bench.sm.ops[id].done) return false;
+          return true;
+        },
+        200, "the error responses");
+    bench.slice.write_error = 0.0;
+    bench.slice.latency_min = 3;
+    bench.slice.latency_max = 8;
+    std::vector<int> loads;
+    for (uint64_t addr : addrs) loads.push_back(bench.sm.issue(load_of(addr, kScopeCta)));
+    wait_quiet(bench);
+    for (int port = 0; port < ports; port++) {
+      const SmOp& store = bench.sm.ops[stores[static_cast<size_t>(port)]];
+      const SmOp& load = bench.sm.ops[loads[static_cast<size_t>(port)]];
+      if (store.status != kStatusBusError) ERROR("round %d: store on port %d answered %s", round, port, status_name(store.status));
+      if (!std::memcmp(load.data.b, stored[static_cast<size_t>(port)].b, kSectorBytes))
+        ERROR("round %d: a load after the error response of the store on port %d returned the store's bytes", round, port);
+    }
+  }
+}
+
+// a reset that falls while a starved fill holds intake, and an access in the first cycle after it
+L1_TEST(l1_review2_reset_in_hold) {
+  boot(bench);
+  quiet_slice(bench);
+  bench.slice.perform_max = 0;
+  bench.slice.delivery = kDeliverTracked;
+  for (int round = 0; round < 12; round++) {
+    int sector_index = round % 4;
+    uint64_t stored = fresh_line(bench);
+    run_request(bench, load_of(addr_of(stored, sector_index), kScopeCta));
+    uint64_t line = fresh_line(bench);
+    uint64_t sector = sector_of(addr_of(line, sector_index));
+    bool running = true;
+    stream(bench, running, [&bench, stored, sector_index] {
+      return store_of(addr_of(stored, sector_index), static_cast<uint32_t>(bench.rng.next()) | 1u, random_sector(bench),
+                      kScopeGpu);
+    });
+    bench.run(20);
+    uint64_t start = bench.cycle;
+    bench.sm.issue(load_of(addr_of(line, sector_index), kScopeCta));
+    bench.run_until([&] { return bench.read_answered[sector] > start; }, 200, "the response of the miss");
+    uint64_t handshake = bench.read_answered[sector];
+    bench.run_until([&] { return bench.cycle >= handshake + 17 + static_cast<uint64_t>(round % 6); }, 100, "the hold");
+    running = false;
+    bench.hooks.clear();
+    bench.reset(1 + round % 3);
+
+    uint64_t reads = slice_reads(bench);
+    int first = bench.sm.issue(load_of(addr_of(stored, sector_index), kScopeCta));
+    bench.wait_ready(20);
+    bench.run(1);
+    if (bench.sm.ops[first].accepted != bench.ready_cycle())
+      ERROR("round %d: first request after a reset in a fill hold accepted @%llu, sm_req_ready_o rose @%llu", round,
+            (unsigned long long)bench.sm.ops[first].accepted, (unsigned long long)bench.ready_cycle());
+    wait_done(bench, first, 2000);
+    if (slice_reads(bench) == reads) ERROR("round %d: the first load after reset sent no read", round);
+    // intake keeps taking requests after the reset
+    uint64_t accepted = bench.sm.accepted_count;
+    for (int i = 0; i < 16; i++) bench.sm.issue(load_of(addr_of(stored, sector_index), kScopeCta));
+    bench.run(60);
+    if (bench.sm.accepted_count - accepted != 16)
+      ERROR("round %d: %llu of 16 loads accepted in 60 cycles after the reset", round,
+            (unsigned long long)(bench.sm.accepted_count - accepted));
+    wait_quiet(bench);
   }
 }

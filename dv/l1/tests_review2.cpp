@@ -600,6 +600,33 @@ L1_TEST(l1_review2_reset_in_hold) {
   }
 }
 
+namespace {
+
+void one_bank_run(Bench& bench, double rsp_ready, uint64_t cycles) {
+  boot(bench);
+  bench.sm.settings.only_sector = static_cast<int>(bench.rng.range(0, 3));
+  bench.sm.settings.rate = 1.0;
+  bench.sm.settings.rsp_ready = rsp_ready;
+  bench.sm.settings.store = 40;
+  bench.sm.settings.acquire = 2;
+  bench.sm.lines = bench.line_pool(3, 7, static_cast<int>(bench.rng.range(0, kL1.sets - 1)));
+  bench.sm.traffic = true;
+  bench.run(cycles);
+  bench.sm.traffic = false;
+  bench.drain();
+  uint64_t fills = 0, arrivals = 0;
+  for (auto& port : bench.ports) {
+    fills += port->fills;
+    arrivals += port->arrivals;
+  }
+  INFO("%llu responses, %llu invalidations, %llu victim fills", (unsigned long long)bench.sm.responses,
+       (unsigned long long)arrivals, (unsigned long long)fills);
+  if (bench.sm.loads_checked < cycles / 12)
+    ERROR("only %llu loads checked", (unsigned long long)bench.sm.loads_checked);
+}
+
+}  // namespace
+
 // random traffic on one sector index, so that every access, store merge and fill meets in one bank
 L1_TEST(l1_review2_random_one_bank) {
   bench.slice.foreign_write = 0.02;
@@ -610,23 +637,19 @@ L1_TEST(l1_review2_random_one_bank) {
   bench.slice.latency_max = 40;
   bench.slice.read_error = 0.02;
   bench.slice.write_error = 0.02;
-  boot(bench);
-  bench.sm.settings.only_sector = static_cast<int>(bench.rng.range(0, 3));
-  bench.sm.settings.rate = 1.0;
-  bench.sm.settings.rsp_ready = 0.9;
-  bench.sm.settings.store = 40;
-  bench.sm.settings.acquire = 2;
-  bench.sm.lines = bench.line_pool(3, 7, static_cast<int>(bench.rng.range(0, kL1.sets - 1)));
-  bench.sm.traffic = true;
-  bench.run(12000);
-  bench.sm.traffic = false;
-  bench.drain();
-  uint64_t fills = 0, arrivals = 0;
-  for (auto& port : bench.ports) {
-    fills += port->fills;
-    arrivals += port->arrivals;
-  }
-  INFO("%llu responses, %llu invalidations, %llu victim fills", (unsigned long long)bench.sm.responses,
-       (unsigned long long)arrivals, (unsigned long long)fills);
-  if (bench.sm.loads_checked < 1000) ERROR("only %llu loads checked", (unsigned long long)bench.sm.loads_checked);
+  one_bank_run(bench, 0.9, 12000);
+}
+
+// the same with hinted deliveries, fast epochs, invalidation storms and a slow sm response port
+L1_TEST(l1_review2_random_one_bank_hinted) {
+  bench.slice.foreign_write = 0.03;
+  bench.slice.evict = 0.01;
+  bench.slice.random_inv = 0.02;
+  bench.slice.meet_rate = 0.2;
+  bench.slice.epoch_cycles = 70;
+  bench.slice.latency_max = 60;
+  bench.slice.delivery = kDeliverHinted;
+  bench.slice.req_ready = 0.6;
+  bench.slice.rsp_rate = 0.6;
+  one_bank_run(bench, 0.4, 12000);
 }

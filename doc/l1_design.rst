@@ -69,7 +69,8 @@ An SM operation directly behind a store is held one cycle when it is a load
 or a store, because the store writes a bank at P3 in the cycle in which the
 operation behind reads one (a hit read, a store read or a victim read-out of
 up to four banks) at P2. A fill that has waited ``FillWaitLimit`` cycles for
-its bank raises ``fill_starved`` until its write is granted, and intake holds
+its bank raises ``fill_starved`` until its write is granted or the fill is
+skipped because a mark reached its entry, and intake holds
 SM operations, from the cycle after, for as long as it is raised. A one-cycle
 hold was not enough, because it could fall on a cycle that intake already held
 behind a store, and a stream of stores to the fill's bank then kept the fill

@@ -241,7 +241,9 @@ Request checks
 
 The L1 answers these requests itself with ``StatusBadRequest`` and sends
 nothing to the slices. They change no state, do not wait for earlier requests
-and do not block later ones.
+and do not block later ones. A fence ahead of one blocks it like any other
+request. Whether a fence waits for the response of an earlier request that is
+answered with ``StatusBadRequest`` is free.
 
 * Any request with ``ScopeRsvd``.
 * A ``kind`` of 6 or 7. It is answered with the kind ``L1RspFence``.
@@ -530,7 +532,9 @@ answers the loads of that read, once, and is not kept.
        had its response yet and answers fewer than ``MergedLoads`` (4) loads.
        Both loads then return the same data and status. Otherwise a new read
        is sent, and the older reads of the sector no longer install. The
-       responses are given in a free order. System-scope loads never merge.
+       responses are given in a free order. System-scope loads never merge,
+       and the read of a system-scope load also keeps the older reads of its
+       sector from installing.
    * - Load that merges into a read whose response arrives in the same cycle
      - The load is answered once, with the data of that read.
    * - Two reads of one sector whose responses return out of order
@@ -576,12 +580,15 @@ answers the loads of that read, once, and is not kept.
        Invalidations, acknowledges and credits keep flowing.
    * - Slice port back-pressure
      - Requests wait in the port's request queue. When it is full, the next
-       SM request of a line on that port waits in the L1, hit or not, and the
-       SM requests behind it wait too. Invalidations, acknowledges, credits
+       load, store or atomic of a line on that port waits in the L1, hit or
+       not, and the SM requests behind it wait too. Fences and requests
+       answered with ``StatusBadRequest`` need no slot and do not wait. Invalidations, acknowledges, credits
        and the other ports keep flowing.
 
 Every accepted request is answered in bounded time, provided that the slices
-answer every request and the SM accepts its responses.
+answer every request and the SM accepts its responses. The specification gives
+no figure for that bound, nor for the time from a read response to the install
+of its sector.
 
 Performance targets
 -------------------
@@ -633,4 +640,6 @@ as one.
    * - GPU-scope acquire latency
      - <= 8
      - From the handshake of a GPU-scope acquire with no earlier request
-       outstanding to its response, whatever the number of copies held.
+       outstanding and no invalidation buffered on any port to its
+       response, whatever the number of copies held. Buffered invalidations
+       go ahead of the acquire, up to ``InvBurst`` of them.

@@ -21,7 +21,7 @@ SDC := syn/bxw.sdc
 # a variable that a missing fragment should have defined stops its target only
 need = $(if $(strip $($(1))),,$(error $(1) is not defined: $(2) is missing))
 
-.PHONY: ci lint elab synth pnr gate-synth gate-test gate-xcheck mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab synth synth-l1 pnr gate-synth gate-test gate-xcheck mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # coverage and formal run side by side; the test summary is repeated last, so
 # the closing line counts the tests
@@ -77,6 +77,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 synth:
 	$(call need,SYNTH_RUN,tools/tools.mk)
 	$(SYNTH_RUN) rtl/bxw_large.f $(SDC) $(BUILD_DIR)/synth
+
+# the sm l1's large build, timed against the same clock and port delays
+synth-l1:
+	$(call need,SYNTH_RUN,tools/tools.mk)
+	$(SYNTH_RUN) --top bxw_l1_top rtl/bxw_l1_large.f $(SDC) $(BUILD_DIR)/synth-l1
 
 # layout of the small build, unit by unit: make pnr UNIT="binv epoch" PNR_JOBS=2
 PNR_UNITS := ingress tagpipe binv share mshr data resp epoch mem

@@ -82,8 +82,9 @@ The crossbar checks the L1 obligations that are visible on a link:
      - Invalidations
    * - Every invalidation acknowledged within 40 cycles of its arrival
      - Invalidations; Performance targets (invalidations buffered on several ports)
-   * - Victim fill carrying the data and epoch of a hinted read delivered to that L1
-     - Victim fills
+   * - Victim fill carrying the data and epoch of a hinted read delivered to that L1 less than two
+       epochs after its own epoch
+     - Victim fills; Epochs and hints; L1 obligations, rule 7 (slice)
 
 While ``rst_ni`` is low, every valid, ready, credit and acknowledge output of
 the L1s and the slices must be low and ``epoch_o`` zero.
@@ -259,6 +260,15 @@ Tests
      - An SM response port held not ready for 2,500 cycles, a slice response port for 2,000 and an L1 response port for 1,500, each under traffic
      - Acknowledge bound while held
      - Response port held not ready
+   * - ``sys_invalidation_storm``
+     - Seven SMs hold tracked copies of 16 lines and stream hits of lines of their own while one SM
+       rewrites the 16 lines, three times
+     - Every round sends 112 invalidations; acknowledge bound
+     - Invalidations; design review, SM L1, finding 5
+   * - ``sys_late_hinted_reads``
+     - Hinted read responses held by the crossbar across two epoch advances, then their frames evicted
+     - No victim fill of those sectors
+     - Epochs and hints
    * - ``sys_checker_selftest``
      - An altered load value, atomic result and read-back byte
      - Each alteration reported

@@ -122,7 +122,9 @@ void Crossbar::sample(std::array<LinkSide, kLinks>& l1, Vbxw_system_tb* top, uin
           const Request& request = found->second.second;
           DEBUG("l1 %d port %d: %s tag %d of %llx, status %d tracked %d hint %d", k, j, rsp_kind_name(response.kind),
                 response.tag, (unsigned long long)request.addr, response.status, response.tracked, response.hint);
-          if (request.kind == kReqRead && response.status == kStatusOk && response.hint) {
+          bool late = response.hint && response.epoch + 2 <= epoch[j];
+          if (late) late_hinted++;
+          if (request.kind == kReqRead && response.status == kStatusOk && response.hint && !late) {
             auto& copies = hinted_[k][sector_of(request.addr)];
             copies.push_back({response.epoch, response.data});
             if (copies.size() > 8) copies.pop_front();

@@ -46,6 +46,9 @@ class Crossbar {
   uint64_t victim_fills = 0;
   // victim fills whose epoch is two or more behind their slice's when they leave the l1
   uint64_t old_victim_fills = 0;
+  // hinted responses handed to an l1 two or more epochs after their own, which it must install
+  // without the hint and never hand back
+  uint64_t late_hinted = 0;
   uint64_t invalidations = 0;
   uint64_t acks = 0;
   uint64_t credits = 0;

@@ -562,3 +562,71 @@ SYSTEM_TEST(sys_bus_errors) {
   if (!answered) ERROR("no sm request was answered with a bus error");
   tb.final_check();
 }
+
+// seven sms hold tracked copies of 16 lines, and one sm rewrites them all at once, so every l1 gets
+// bursts of invalidations on both ports while it streams hits of lines of its own
+SYSTEM_TEST(sys_invalidation_storm) {
+  boot(tb);
+  std::vector<uint64_t> shared = mixed_lines(tb, 16, 8);
+  std::vector<std::vector<uint64_t>> own(kNumL1);
+  for (int k = 1; k < kNumL1; k++) {
+    for (int i = 0; i < 4; i++) own[k].push_back(tb.fresh_line_in_set(i % kSlices, 16 + i));
+    for (uint64_t line : shared)
+      for (int s = 0; s < kSectors; s++) tb.sm[k]->push(load_op(line * kLineBytes + 32 * s, kScopeGpu));
+    for (uint64_t line : own[k]) tb.sm[k]->push(load_op(line * kLineBytes, kScopeCta));
+  }
+  run_programs(tb, 50000);
+
+  for (int round = 0; round < 3; round++) {
+    uint64_t before = 0;
+    for (int k = 1; k < kNumL1; k++) {
+      before += tb.sm[k]->responses;
+      for (int i = 0; i < 60; i++) tb.sm[k]->push(load_op(own[k][i % 4] * kLineBytes, kScopeCta));
+    }
+    for (uint64_t line : shared)
+      tb.sm[0]->push(store_word(line * kLineBytes + 4 * round, 0x57000000u + static_cast<uint32_t>(round)));
+    uint64_t invalidations = tb.xbar.invalidations;
+    run_programs(tb, 50000);
+    uint64_t served = 0;
+    for (int k = 1; k < kNumL1; k++) served += tb.sm[k]->responses;
+    INFO("sys_invalidation_storm: round %d, %llu invalidations, %llu sm responses", round,
+         (unsigned long long)(tb.xbar.invalidations - invalidations), (unsigned long long)(served - before));
+    if (tb.xbar.invalidations - invalidations < 16 * (kNumL1 - 1))
+      ERROR("round %d sent only %llu invalidations", round, (unsigned long long)(tb.xbar.invalidations - invalidations));
+    // and the copies again for the next round
+    for (int k = 1; k < kNumL1; k++)
+      for (uint64_t line : shared) tb.sm[k]->push(load_op(line * kLineBytes, kScopeGpu));
+    run_programs(tb, 50000);
+  }
+}
+
+// hinted reads whose responses the crossbar holds back across two epoch advances arrive too old to
+// keep their hint, so the l1 installs them untracked and must never hand them back when it evicts them
+SYSTEM_TEST(sys_late_hinted_reads) {
+  boot(tb);
+  int slice = static_cast<int>(tb.rng.range(0, kSlices - 1));
+  uint64_t base = uint64_t{0x60} << 24;
+  force_window(tb, 0, base, 30, true);
+  int l1_set = static_cast<int>(tb.rng.range(0, kL1Sets - 1));
+  std::vector<uint64_t> lines;
+  for (uint64_t line = base / kLineBytes + static_cast<uint64_t>(l1_set); lines.size() < 8; line += kL1Sets)
+    if (slice_of(line) == slice) lines.push_back(line);
+
+  tb.xbar.hold_l1_rsp[link_of(0, slice)] = true;
+  for (int i = 0; i < 4; i++)
+    for (int s = 0; s < kSectors; s++) tb.sm[0]->push(load_op(lines[i] * kLineBytes + 32 * s, kScopeCta));
+  uint64_t start = tb.epoch(slice);
+  tb.run_until([&] { return tb.epoch(slice) >= start + 2; }, 3 * kCfg.epoch_cycles, "two epoch advances");
+  tb.run(50);
+  tb.xbar.hold_l1_rsp[link_of(0, slice)] = false;
+  run_programs(tb, 20000);
+
+  // evictions of those frames by the other four lines, then hits on what is left
+  for (int i = 4; i < 8; i++)
+    for (int s = 0; s < kSectors; s++) tb.sm[0]->push(load_op(lines[i] * kLineBytes + 32 * s, kScopeCta));
+  for (int i = 0; i < 8; i++) tb.sm[0]->push(load_op(lines[i] * kLineBytes, kScopeCta));
+  run_programs(tb, 20000);
+  INFO("sys_late_hinted_reads: %llu late hinted responses, %llu victim fills", (unsigned long long)tb.xbar.late_hinted,
+       (unsigned long long)tb.xbar.victim_fills);
+  if (tb.xbar.late_hinted < 8) ERROR("only %llu hinted responses arrived late", (unsigned long long)tb.xbar.late_hinted);
+}

@@ -366,7 +366,10 @@ SYSTEM_TEST(sys_reset_first_access) {
     tb.release_reset();
     run_programs(tb, 20000);
     tb.check_first_access();
-    if (round < 2) tb.final_check(), tb.checked = false;
+    if (round < 2) {
+      tb.final_check();
+      tb.checked = false;
+    }
   }
 }
 

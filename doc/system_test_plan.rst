@@ -131,7 +131,12 @@ each reset era and at the end of every test it checks:
 * every atomic result, by a search for one serial order per 8-byte granule
   that explains every returned old value in each SM's acceptance order;
 * the final image, which is read back through the L1s with system-scope loads
-  of every sector of every written line once the system has drained.
+  of every sector of every written line once the system has drained (a
+  read-back that meets a fill error left by the test is repeated).
+
+A store answered with ``StatusBusError`` counts as possibly performed, because
+a write-through error leaves the store performed in the slice while a fill
+error does not.
 
 Beside the model, each driver keeps its completed GPU-scope loads per sector.
 A GPU-scope load must not return a byte that the model shows to be older than
@@ -224,6 +229,11 @@ Tests
      - ``POLICY`` flipped between forced inclusive and forced exclusive every 200 to 900 cycles under traffic
      - Tracked and hinted reads both seen
      - Epochs and hints, Victim fills
+   * - ``sys_random_mix_combined``
+     - 16 lines in three L1 sets; one slice slowed, the other with ``BUDGET`` 2 and ``WINDOW`` 512;
+       ``POLICY`` flipping; fills failing; SM response ports held now and then
+     - None
+     - Requests that meet, Responses
    * - ``sys_same_address_atomics``
      - Every SM adds to one word on each slice
      - Final sums computed from the operands alone

@@ -418,16 +418,25 @@ void SystemTb::final_check() {
   xbar.check_drained();
 
   // read back every written line at system scope
+  // a fill error that a test injected and no read took yet fails a read-back, which is then repeated
   std::map<uint64_t, Sector> image;
   std::set<uint64_t> lines = ref.written_lines();
+  std::function<void(int, uint64_t, int)> read_back = [this, &image, &read_back](int unit, uint64_t sector, int tries) {
+    SmOp op = load_op(sector * kSectorBytes, kScopeSystem);
+    op.record = false;
+    op.allowed = kAllowOk | kAllowBusError;
+    op.done = [&image, &read_back, unit, sector, tries](const SmResult& result) {
+      if (result.status == kStatusOk)
+        image[sector] = result.data;
+      else if (tries < 8)
+        read_back(unit, sector, tries + 1);
+    };
+    sm[unit]->push(op);
+  };
   int next = 0;
   for (uint64_t line : lines) {
     for (int s = 0; s < kSectors; s++) {
-      uint64_t sector = (line << 2) + static_cast<uint64_t>(s);
-      SmOp op = load_op(sector * kSectorBytes, kScopeSystem);
-      op.record = false;
-      op.done = [&image, sector](const SmResult& result) { image[sector] = result.data; };
-      sm[next]->push(op);
+      read_back(next, (line << 2) + static_cast<uint64_t>(s), 0);
       next = (next + 1) % kNumL1;
     }
   }

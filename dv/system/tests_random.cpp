@@ -543,19 +543,6 @@ SYSTEM_TEST(sys_bus_errors) {
   run_programs(tb, 400000);
   tb.hooks.clear();
 
-  // errors still waiting for a transaction are taken by reads that expect them
-  for (int round = 0; round < 8; round++) {
-    int pending = 0;
-    for (auto& memory : tb.mem) pending += memory->pending_read_errors();
-    if (!pending) break;
-    for (size_t i = 0; i < settings.lines.size(); i++) {
-      SmOp op = load_op(settings.lines[i] * kLineBytes, kScopeSystem);
-      op.allowed = kAllowOk | kAllowBusError;
-      op.record = false;
-      tb.sm[i % kNumL1]->push(op);
-    }
-    run_programs(tb, 100000);
-  }
   uint64_t failed = 0;
   uint64_t answered = 0;
   for (auto& memory : tb.mem) failed += memory->read_error_count;
@@ -632,4 +619,46 @@ SYSTEM_TEST(sys_late_hinted_reads) {
   INFO("sys_late_hinted_reads: %llu late hinted responses, %llu victim fills", (unsigned long long)tb.xbar.late_hinted,
        (unsigned long long)tb.xbar.victim_fills);
   if (tb.xbar.late_hinted < 8) ERROR("only %llu hinted responses arrived late", (unsigned long long)tb.xbar.late_hinted);
+}
+
+// everything at once: few lines in few l1 sets, one slice slowed and the other throttled, the policy
+// flipping, fills failing and sm response ports held now and then
+SYSTEM_TEST(sys_random_mix_combined) {
+  boot(tb);
+  int slow = static_cast<int>(tb.rng.range(0, kSlices - 1));
+  tb.xbar.delay[slow] = {10, 40};
+  tb.apb_write(1 - slow, reg::kBudget, 2);
+  tb.apb_write(1 - slow, reg::kWindow, 512);
+  MixSettings settings = default_mix(tb);
+  settings.lines = mixed_lines(tb, 16, 3);
+  settings.ops = 180;
+  settings.max_gap = 6;
+  settings.system_scope = 0.15;
+  settings.allowed = kAllowOk | kAllowBusError;
+  for (int k = 0; k < kNumL1; k++) push_random_mix(tb, k, settings);
+  tb.hooks.push_back([&tb, &settings] {
+    if (tb.cycle % 211 == 0) {
+      uint64_t line = settings.lines[tb.rng.range(0, static_cast<int64_t>(settings.lines.size()) - 1)];
+      tb.mem[slice_of(line)]->fail_read(line);
+    }
+    if (tb.cycle % 97 == 0) {
+      int k = static_cast<int>(tb.rng.range(0, kNumL1 - 1));
+      tb.sm[k]->hold_rsp = !tb.sm[k]->hold_rsp && tb.rng.chance(0.5);
+    }
+  });
+  bool exclusive = false;
+  for (int round = 0; round < 400; round++) {
+    bool done = true;
+    for (auto& unit : tb.sm) done = done && unit->program_empty();
+    if (done) break;
+    tb.run(static_cast<uint64_t>(tb.rng.range(150, 600)));
+    exclusive = !exclusive;
+    for (int j = 0; j < kSlices; j++)
+      tb.apb_write(j, reg::kPolicy, exclusive ? reg::kPolicyExclusive : reg::kPolicyInclusive);
+  }
+  tb.hooks.clear();
+  for (auto& unit : tb.sm) unit->hold_rsp = false;
+  run_programs(tb, 400000);
+
+  tb.final_check();
 }

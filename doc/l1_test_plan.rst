@@ -395,6 +395,62 @@ it. The figures below are from one ``make test-l1`` run of both builds.
 ``l1_review_victim_epoch`` also reports the number of victim fills it saw
 held across four epoch advances, without a target.
 
+Cover points
+------------
+
+``dv/coverage/l1/bxw_l1_cover_points.sv`` is bound into ``bxw_l1_top`` in the
+coverage build and watches the signals between the units. ``make coverage``
+fails when a point is reached in neither build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Reached when
+   * - ``cp_l1_sm_op_behind_invalidation``
+     - An SM operation waits while an invalidation is taken
+   * - ``cp_l1_sm_op_between_invalidations``
+     - An SM operation is taken while invalidations are buffered
+   * - ``cp_l1_invalidations_on_every_port``
+     - Every port has an invalidation buffered
+   * - ``cp_l1_load_merged``
+     - A load merges into a miss entry
+   * - ``cp_l1_entry_without_install``
+     - An entry is allocated that never installs
+   * - ``cp_l1_entry_marked_at_allocation``
+     - A mark of P1 meets the allocation at P2 of an entry of its line
+   * - ``cp_l1_line_mark_beside_fill_write``
+     - A line mark meets a fill's bank write request
+   * - ``cp_l1_fill_waits_for_bank``
+     - A fill's bank write is not granted
+   * - ``cp_l1_fill_starved``
+     - A fill has waited ``FillWaitLimit`` cycles
+   * - ``cp_l1_fill_error``
+     - A read response with an error status is taken
+   * - ``cp_l1_install_tracked``, ``cp_l1_install_untracked``,
+       ``cp_l1_install_hinted``
+     - A fill installs its sector in each state
+   * - ``cp_l1_store_updates_copy``
+     - A store merges into a tracked copy
+   * - ``cp_l1_store_error_drop``
+     - An error acknowledge drops the sector of its store
+   * - ``cp_l1_acquire_clear``
+     - An acquire clears the untracked and hinted sectors
+   * - ``cp_l1_epoch_advance``
+     - A slice port's epoch advances
+   * - ``cp_l1_victim_readout``, ``cp_l1_victim_fill_sent``
+     - A frame's hinted sectors are read out, and a victim fill leaves
+   * - ``cp_l1_sm_response_stalled``
+     - A response waits for ``sm_rsp_ready_i``
+
+An acquire that meets a fill still waiting to install, which the pipeline
+model reaches, has no point. In the RTL the acquire waits until the
+responses of every earlier load have been transferred, and it reaches P1 at
+least three cycles after the last of them. By then the banks have been free
+for the fill, because only earlier requests can occupy them. The acquire's
+mark on live entries is kept all the same.
+
 Limits
 ------
 

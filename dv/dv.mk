@@ -116,7 +116,7 @@ coverage:
 	python3 dv/coverage/report.py --data $(DV_COVER_BUILD)/data --tests $(DV_TESTS) --known $(DV_KNOWN) \
 	  --exclusions $(DV_COVER_EXCLUSIONS) --verilator-coverage $(VERILATOR_COVERAGE) $(DV_COVER_ARGS) || status=1; \
 	python3 dv/coverage/report.py --data $(DV_COVER_BUILD)/data --tests $(L1_TESTS) --known $(L1_KNOWN) \
-	  --builds l1_large l1_small --sources 'rtl/l1/*.sv' \
+	  --builds l1_large l1_small --sources 'rtl/l1/*.sv' --points 'cp_l1_\w+' \
 	  --exclusions $(DV_COVER_EXCLUSIONS) --verilator-coverage $(VERILATOR_COVERAGE) $(DV_COVER_ARGS) || status=1; \
 	exit $$status
 

@@ -179,6 +179,8 @@ def main():
     parser.add_argument("--readme", default="README.rst")
     parser.add_argument("--sources", nargs="+", default=["rtl/*.sv", "rtl/common/*.sv"])
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--points", default=r"cp_(?!l1_)\w+",
+                        help="cover point names of this report, as listed under Known issues")
     parser.add_argument("--missed", type=int, default=0, help="print up to N missed lines and arms per build")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     args = parser.parse_args()
@@ -203,7 +205,8 @@ def main():
         known_section = re.search(r"^Known issues\n-+\n(.*?)(?=^\S.*\n[-=]+\n|\Z)", readme, re.M | re.S)
         if not known_section:
             raise Failure(f"{args.readme} has no Known issues section")
-        listed = set(re.findall(r"``(cp_\w+)``", known_section.group(1)))
+        listed = {name for name in re.findall(r"``(cp_\w+)``", known_section.group(1))
+                  if re.fullmatch(args.points, name)}
     except (Failure, OSError) as error:
         print(f"coverage: FAIL: {error}")
         return 1

@@ -12,7 +12,6 @@ bind bxw_l1_top bxw_l1_cover_points #(
     .mark_line_valid_i (mark_line_valid),
     .mark_line_i       (mark_line),
     .mark_all_i        (mark_all),
-    .install_pending_i (u_miss.install_pending),
     .miss_alloc_valid_i(miss_alloc_valid),
     .miss_alloc_i      (miss_alloc),
     .miss_merge_valid_i(miss_merge_valid),

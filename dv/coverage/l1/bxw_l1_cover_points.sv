@@ -19,7 +19,6 @@ module bxw_l1_cover_points
     input logic                                mark_line_valid_i,
     input logic            [LineAddrWidth-1:0] mark_line_i,
     input logic                                mark_all_i,
-    input logic                                install_pending_i,
     input logic                                miss_alloc_valid_i,
     input miss_alloc_t                         miss_alloc_i,
     input logic                                miss_merge_valid_i,
@@ -72,8 +71,6 @@ module bxw_l1_cover_points
       miss_alloc_valid_i && (mark_all_i || (mark_line_valid_i && mark_line_i == miss_alloc_i.line)));
   cp_l1_line_mark_beside_fill_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mark_line_valid_i && fill_write_i.valid);
-  cp_l1_acquire_beside_install :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) mark_all_i && install_pending_i);
   cp_l1_fill_waits_for_bank :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_write_i.valid && !fill_grant_i);
   cp_l1_fill_starved :

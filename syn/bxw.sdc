@@ -5,15 +5,33 @@ set input_delay_min 50
 set output_delay_max [expr {0.30 * $clock_period}]
 set output_delay_min -20
 
-create_clock -name clk_i -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 60 [get_clocks clk_i]
+# Layout sources this file a second time once the clock tree is built, with
+# port_reference naming the clock pin of the unit's register of median clock
+# arrival. The clocks are then kept as the tree left them.
+if {![info exists port_reference]} {
+  create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
-# the crossbar, memory and apb sides sit on the same clock
+  # Setup takes jitter and skew. A hold check launches and captures on one
+  # edge, so jitter drops out, and 20 ps is kept for the skew between the tree
+  # branches of two units, which the layout of one unit does not see.
+  set_clock_uncertainty -setup 60 [get_clocks clk_i]
+  set_clock_uncertainty -hold 20 [get_clocks clk_i]
+}
+
+# The crossbar, memory and apb sides sit on the same clock, and the flops that
+# drive and receive the ports sit on the same tree as the unit's own. Once the
+# tree is built, every port delay therefore counts from the arrival of the
+# clock at port_reference, which is the unit's clock insertion at each corner.
+# Before it, the clock is ideal and the delays count from its edge.
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max $input_delay_max -clock clk_i $inputs
-set_input_delay -min $input_delay_min -clock clk_i $inputs
-set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+set reference {}
+if {[info exists port_reference]} {
+  set reference [list -reference_pin $port_reference]
+}
+set_input_delay -max $input_delay_max -clock clk_i {*}$reference $inputs
+set_input_delay -min $input_delay_min -clock clk_i {*}$reference $inputs
+set_output_delay -max $output_delay_max -clock clk_i {*}$reference [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]

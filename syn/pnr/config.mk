@@ -34,14 +34,6 @@ export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 20
 
-# The clock tree over the 32 data macros is 460 to 610 ps deep, and hold moved
-# by up to 68 ps between the global-route estimate and the routed extraction.
-# A margin of 20 ps missed hold at BC, one of 80 ps missed setup at WC on
-# command inputs that also feed the adders.
-ifeq ($(UNIT),data)
-export HOLD_SLACK_MARGIN = 50
-endif
-
 # The tag pipeline has more than 5,000 ports, mostly the replay entry lines it
 # compares, which do not fit on the perimeter of a die at the default
 # utilization.
@@ -49,8 +41,9 @@ ifeq ($(UNIT),tagpipe)
 export CORE_UTILIZATION = 35
 endif
 
-# hold repair without the stock buffer limit
-export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold_repair.tcl
+# port delays from the clock tree, and the repair after it
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)/port_reference.tcl
 
 # per-corner slack, cell count and unrouted nets for the check script
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/final_checks.tcl

@@ -738,6 +738,20 @@ Tests
        back after system-scope atomics removed lines of its set, must be kept
        (victim fills kept counter) and then hit
      - Victim fills; ``cp_fill_keep_free_frame``
+   * - ``job_done_line_live``
+     - X shared by SM 0 and SM 1, one other line each for SM 2 and up (at
+       most twelve), and a store of SM 0 to each, to X last. The last
+       acknowledges of every job fall in one cycle, so that the jobs die
+       together and the job of X waits for its free behind the others. SM 2
+       stores to X from 8 cycles before to 4 cycles after that cycle, while
+       SM 0 holds its invalidations. At least once the store must make a job
+       of its own on an index that none of the jobs freed with the first
+       had, so it was made within the four-cycle quarantine of their first
+       free. A read of X by SM 1 while SM 0 holds its invalidation must wait
+       for SM 0's acknowledge, go untracked and return the store. Once both
+       jobs are done, a read of X must go tracked and the next store must
+       wait for its acknowledge
+     - Invalidations (line state); R18; ``cp_job_done_line_live``
 
 Measurements
 ------------

@@ -534,4 +534,74 @@ module binv_table_check
       credit_due_q <= 2'd1 && credit_return == (credit_due_q == 2'd1));
   end
 
+  // Strengthening invariants for an unbounded proof. The unit's slot state follows the
+  // reference, the slot words keep the tag of their slot, and a slot is picked exactly
+  // while it sits in the release pipeline.
+  if (Held) begin : gen_held_invariants
+    typedef struct packed {
+      logic [SmIdWidth-1:0]       sm;
+      rsp_kind_e                  kind;
+      status_e                    status;
+      logic [ReqTagWidth-1:0]     tag;
+      logic                       tracked;
+      logic                       hint;
+      logic [AmoOperandWidth-1:0] lower_data;
+    } held_word_t;
+
+    held_word_t slot_word[Slots];
+    held_word_t out_word;
+    logic slots_follow;
+    logic [Slots-1:0] in_pipeline;
+    int unsigned store_slots;
+
+    assign out_word = held_word_t'(u_dut.u_held.u_slot_words.gen_array.rdata_q);
+
+    always_comb begin
+      slots_follow = u_dut.u_held.used_q == used_q;
+      in_pipeline  = '0;
+      store_slots  = 0;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        slot_word[slot] = held_word_t'(u_dut.u_held.u_slot_words.gen_array.memory[slot]);
+        store_slots += 32'(used_q[slot] && !read_q[slot]);
+        if (used_q[slot]) begin
+          if (u_dut.u_held.read_q[slot] != read_q[slot] || u_dut.u_held.arrived_q[slot] != arrived_q[slot] ||
+              u_dut.u_held.job_q[slot] != slot_job_q[slot] || u_dut.u_held.gone_q[slot] && !done_q[slot] ||
+              read_q[slot] && u_dut.u_held.gone_q[slot] != done_q[slot]) begin
+            slots_follow = 1'b0;
+          end
+          if (arrived_q[slot] && (slot_word[slot].tag != ReqTagWidth'(slot) ||
+              watch_slot_i == 4'(slot) && slot_word[slot].sm != watch_sm_q)) begin
+            slots_follow = 1'b0;
+          end
+        end
+        if (u_dut.u_held.pick_valid_q && u_dut.u_held.pick_slot_q == SlotWidth'(slot) ||
+            u_dut.u_held.out_valid_q && u_dut.u_held.out_slot_q == SlotWidth'(slot)) begin
+          in_pipeline[slot] = 1'b1;
+        end
+      end
+    end
+
+    a_slots_follow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slots_follow);
+
+    a_picked_in_pipeline :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.u_held.picked_q == in_pipeline &&
+      (u_dut.u_held.picked_q & ~(used_q & arrived_q & u_dut.u_held.gone_q)) == '0 &&
+      !(u_dut.u_held.pick_valid_q && u_dut.u_held.out_valid_q &&
+        u_dut.u_held.pick_slot_q == u_dut.u_held.out_slot_q));
+
+    a_pipeline_slots :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!u_dut.u_held.pick_valid_q || u_dut.u_held.pick_read_q == read_q[u_dut.u_held.pick_slot_q]) &&
+      (!u_dut.u_held.out_valid_q || u_dut.u_held.out_read_q == read_q[u_dut.u_held.out_slot_q] &&
+       out_word.tag == ReqTagWidth'(u_dut.u_held.out_slot_q) &&
+       (watch_slot_i != 4'(u_dut.u_held.out_slot_q) || out_word.sm == watch_sm_q)));
+
+    a_credits_follow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_due_q == 2'(u_dut.u_held.credit_return_q) &&
+      32'(issue_credits_q) + store_slots + 32'(credit_due_q) == Cfg.IssueCredits);
+  end
+
 endmodule

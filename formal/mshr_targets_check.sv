@@ -322,4 +322,85 @@ module mshr_targets_check
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !free_valid_i || free_state == EntryLast && !(inject_target && op_entry == free_index_i));
 
+  // Strengthening invariants for an unbounded proof. The target words and
+  // the pool keep what was written for every target not yet served, and the unit's
+  // per-entry flags follow the reference life of the entry.
+  typedef struct packed {
+    logic    store_data;
+    target_t target;
+  } record_t;
+
+  localparam int unsigned RecordWidth = $bits(record_t);
+
+  logic words_follow;
+  logic flags_follow;
+
+  always_comb begin
+    words_follow = 1'b1;
+    flags_follow = 1'b1;
+    for (int unsigned entry = 0; entry < Mshrs; entry++) begin
+      for (int unsigned lane = 0; lane < Targets; lane++) begin
+        record_t record;
+        logic [PoolIdWidth-1:0] pool;
+        record = u_dut.u_words.gen_array.memory[entry][lane*RecordWidth+:RecordWidth];
+        pool   = record.target.pool[PoolIdWidth-1:0];
+        if (state_q[entry] != EntryFree && TargetCountWidth'(lane) < count_q[entry]) begin
+          if (record.target.tag != ReqTagWidth'({MshrIdWidth'(entry), TargetIdWidth'(lane)}) ||
+              record.store_data != store_q[entry][lane] ||
+              (record.target.kind == ReqWrite || record.target.kind == ReqAtomic) != update_q[entry][lane]) begin
+            words_follow = 1'b0;
+          end
+          if (record.store_data && (state_q[entry] == EntryOpen || state_q[entry] == EntryClosed ||
+              state_q[entry] == EntryPassed) &&
+              (!u_dut.pool_owned_q[pool] || u_dut.pool_owner_q[pool] != MshrIdWidth'(entry) ||
+               u_dut.u_pool.gen_array.memory[pool][LabelWidth-1:0] !=
+               {MshrIdWidth'(entry), TargetIdWidth'(lane)})) begin
+            words_follow = 1'b0;
+          end
+        end
+      end
+      case (state_q[entry])
+        EntryFree, EntryOpen: begin
+          if (u_dut.done_sent_q[entry] || u_dut.remaining_q[entry] || u_dut.last_sent_q[entry]) begin
+            flags_follow = 1'b0;
+          end
+        end
+        EntryClosed: begin
+          if (u_dut.done_sent_q[entry] && u_dut.last_sent_q[entry] == u_dut.remaining_q[entry] ||
+              !u_dut.done_sent_q[entry] && (u_dut.remaining_q[entry] || u_dut.last_sent_q[entry])) begin
+            flags_follow = 1'b0;
+          end
+        end
+        EntryPassed, EntryTargets: begin
+          if (!u_dut.done_sent_q[entry] || !u_dut.remaining_q[entry]) begin
+            flags_follow = 1'b0;
+          end
+        end
+        default: begin
+          if (!u_dut.done_sent_q[entry] || !u_dut.last_sent_q[entry]) begin
+            flags_follow = 1'b0;
+          end
+        end
+      endcase
+      if (32'(count_q[entry]) > Targets || state_q[entry] == EntryFree && count_q[entry] != '0 ||
+          state_q[entry] != EntryFree && count_q[entry] == '0) begin
+        flags_follow = 1'b0;
+      end
+    end
+  end
+
+  a_words_follow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) words_follow);
+
+  a_flags_follow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flags_follow);
+
+  // the unit's own counts, which hold in every cycle
+  a_unit_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'($countones(u_dut.pool_free_q)) + 32'($countones(u_dut.pool_owned_q)) == Cfg.PoolEntries &&
+      (u_dut.pool_free_q & u_dut.pool_owned_q) == '0 &&
+      32'(u_dut.pass_credit_q) + 32'(u_dut.pass_count) + 32'(u_dut.filldone_push) == 2 &&
+      32'(u_dut.target_credit_q) + 32'(u_dut.target_count) + 32'(u_dut.s2_valid_q) == 4);
+
 endmodule

@@ -506,6 +506,24 @@ module bxw_binv_held
       store_holds_q - credits_q == 32'(store_slots) + 32'(credit_return_o))
   else $error("bxw_binv_held: credits returned do not match the store slots released");
 
+  // a slot is picked exactly while it sits in the release pipeline
+  logic [Slots-1:0] in_pipeline;
+
+  assign in_pipeline = (pick_valid_q ? Slots'(1) << pick_slot_q : '0) |
+      (out_valid_q ? Slots'(1) << out_slot_q : '0);
+
+  a_picked_in_pipeline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      picked_q == in_pipeline && (picked_q & ~(used_q & arrived_q & gone_q)) == '0 &&
+      !(pick_valid_q && out_valid_q && pick_slot_q == out_slot_q))
+  else $error("bxw_binv_held: picked slots differ from the release pipeline");
+
+  a_pipeline_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!pick_valid_q || pick_read_q == read_q[pick_slot_q]) &&
+      (!out_valid_q || out_read_q == read_q[out_slot_q]))
+  else $error("bxw_binv_held: release pipeline lost the kind of its slot");
+
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(

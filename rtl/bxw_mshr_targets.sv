@@ -841,6 +841,9 @@ module bxw_mshr_targets
       !(s2_valid_q && s2_index_q == free_index_i));
   a_no_inject_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> !last_sent_q[s2_index_q]);
+  a_entry_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((remaining_q | last_sent_q) & ~done_sent_q) == '0 && (done_sent_q & ~remaining_q & ~last_sent_q) == '0);
 
   // reads only while the read slots last, and neither passes nor queued targets wait for them
   a_read_gate :

@@ -150,7 +150,8 @@ suite, listed as a known issue.
      - Data corruption
      - Job-done clears inv pending only if no other live job for the line is
        found at T3.
-     - ``review_r18_late_job_done``, ``job_done_only_without_job``
+     - ``review_r18_late_job_done``, ``job_done_only_without_job``,
+       ``job_done_line_live``
    * - R19
      - A read overtaken in the L1 by its own SM's store installs the old value
        as a tracked copy, which no acquire removes.

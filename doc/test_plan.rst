@@ -932,7 +932,8 @@ simulation.
        the solver goes to its own SM. The issue credit of a store slot returns
        in the cycle after its response leaves.
      - ``a_hold_offered``, ``a_release_ready``, ``a_gone_once_used``,
-       ``a_credit_per_store_release``
+       ``a_credit_per_store_release``, ``a_picked_in_pipeline``,
+       ``a_pipeline_slots``
    * - ``ingress_replay``
      - ``bxw_ingress_replay``
      - abc pdr, unbounded
@@ -953,7 +954,8 @@ simulation.
        carrying ``last``. Together no target is lost, duplicated or served
        out of order.
      - ``a_pass_serves_in_order``, ``a_target_in_order``,
-       ``a_free_after_last``
+       ``a_free_after_last``, ``a_entry_flags``, ``a_pool_conserved``,
+       ``a_done_out_credit``, ``a_target_out_credit``
 
 The harnesses assume only what the rest of the slice guarantees to the unit,
 each with its reason in a comment: reset in the first cycle, an L1 that
@@ -985,8 +987,14 @@ The bounded proofs cover every behaviour of the first 15 cycles after reset.
 That is enough for a store job to be created, invalidate, collect its
 acknowledge, return to the free list and release its held response, and for
 an MSHR to take its targets, close, pass its fill-done operation and inject
-its remaining targets. Both were also run with abc pdr for about ten minutes
-without a decision.
+its remaining targets. Both harnesses also hold strengthening invariants,
+which relate the state of the unit to the reference: in ``binv_held`` the
+used, read, arrived and gone flags and the job of every slot, the tag and SM
+in its slot word, the slots in the release pipeline and the issue credits, and
+in ``mshr_targets`` the tag, kind and pool entry of every target word, the
+pool data of stores not yet served, the pass and last flags of every entry,
+and the pool and queue counts of the unit. With them abc pdr ran 11 minutes
+on each proof without a decision.
 
 The release bound of held responses (a response whose job has been freed
 leaves within ``Cfg.HeldResps`` + 7 cycles in which ``rsp_ready`` is high) is
@@ -1132,9 +1140,10 @@ branches are one or two arms each in
 ``bxw_mshr_system``, ``bxw_mshr_targets``, ``bxw_mshr_wb_buffer``,
 ``bxw_tagpipe_decide`` and ``bxw_fifo``, and the report lists them with
 ``DV_COVER_ARGS=--missed N``. ``cp_evict_sm_out_of_credits`` is reached in
-the small build only. ``cp_job_done_line_live`` is reached in neither build
-since the job command into the job table was registered one cycle later, and
-is listed in the README known issues. Over both builds, 416 points of
+the small build only. ``cp_job_done_line_live`` was reached in neither build
+of that run, since the job command into the job table was registered one
+cycle later. ``job_done_line_live``, added after the run, reaches it three
+times in each build in a coverage build of that test alone. Over both builds, 416 points of
 assertion code, 74 of elaboration-only functions and 14 of a Verilator fault
 are excluded.
 

@@ -738,6 +738,20 @@ Tests
        back after system-scope atomics removed lines of its set, must be kept
        (victim fills kept counter) and then hit
      - Victim fills; ``cp_fill_keep_free_frame``
+   * - ``job_done_line_live``
+     - X shared by SM 0 and SM 1, one other line each for SM 2 and up (at
+       most twelve), and a store of SM 0 to each, to X last. The last
+       acknowledges of every job fall in one cycle, so that the jobs die
+       together and the job of X waits for its free behind the others. SM 2
+       stores to X from 8 cycles before to 4 cycles after that cycle, while
+       SM 0 holds its invalidations. At least once the store must make a job
+       of its own on an index that none of the jobs freed with the first
+       had, so it was made within the four-cycle quarantine of their first
+       free. A read of X by SM 1 while SM 0 holds its invalidation must wait
+       for SM 0's acknowledge, go untracked and return the store. Once both
+       jobs are done, a read of X must go tracked and the next store must
+       wait for its acknowledge
+     - Invalidations (line state); R18; ``cp_job_done_line_live``
 
 Measurements
 ------------
@@ -918,7 +932,8 @@ simulation.
        the solver goes to its own SM. The issue credit of a store slot returns
        in the cycle after its response leaves.
      - ``a_hold_offered``, ``a_release_ready``, ``a_gone_once_used``,
-       ``a_credit_per_store_release``
+       ``a_credit_per_store_release``, ``a_picked_in_pipeline``,
+       ``a_pipeline_slots``
    * - ``ingress_replay``
      - ``bxw_ingress_replay``
      - abc pdr, unbounded
@@ -939,7 +954,8 @@ simulation.
        carrying ``last``. Together no target is lost, duplicated or served
        out of order.
      - ``a_pass_serves_in_order``, ``a_target_in_order``,
-       ``a_free_after_last``
+       ``a_free_after_last``, ``a_entry_flags``, ``a_pool_conserved``,
+       ``a_done_out_credit``, ``a_target_out_credit``
 
 The harnesses assume only what the rest of the slice guarantees to the unit,
 each with its reason in a comment: reset in the first cycle, an L1 that
@@ -971,8 +987,14 @@ The bounded proofs cover every behaviour of the first 15 cycles after reset.
 That is enough for a store job to be created, invalidate, collect its
 acknowledge, return to the free list and release its held response, and for
 an MSHR to take its targets, close, pass its fill-done operation and inject
-its remaining targets. Both were also run with abc pdr for about ten minutes
-without a decision.
+its remaining targets. Both harnesses also hold strengthening invariants,
+which relate the state of the unit to the reference: in ``binv_held`` the
+used, read, arrived and gone flags and the job of every slot, the tag and SM
+in its slot word, the slots in the release pipeline and the issue credits, and
+in ``mshr_targets`` the tag, kind and pool entry of every target word, the
+pool data of stores not yet served, the pass and last flags of every entry,
+and the pool and queue counts of the unit. With them abc pdr ran 11 minutes
+on each proof without a decision.
 
 The release bound of held responses (a response whose job has been freed
 leaves within ``Cfg.HeldResps`` + 7 cycles in which ``rsp_ready`` is high) is
@@ -1109,8 +1131,8 @@ every test passed except the known issues, whose runs give no data.
      - 99.3% (1,131 of 1,139)
    * - Cover points reached
      - every point, or listed
-     - 34 of 36
      - 35 of 36
+     - 36 of 36
 
 The two lines still missed are in functions of ``bxw_pkg``. The missed
 branches are one or two arms each in
@@ -1118,9 +1140,9 @@ branches are one or two arms each in
 ``bxw_mshr_system``, ``bxw_mshr_targets``, ``bxw_mshr_wb_buffer``,
 ``bxw_tagpipe_decide`` and ``bxw_fifo``, and the report lists them with
 ``DV_COVER_ARGS=--missed N``. ``cp_evict_sm_out_of_credits`` is reached in
-the small build only. ``cp_job_done_line_live`` is reached in neither build
-since the job command into the job table was registered one cycle later, and
-is listed in the README known issues. Over both builds, 416 points of
+the small build only. ``cp_job_done_line_live`` is reached only by
+``job_done_line_live``, three times in each build, since the job command into
+the job table was registered one cycle later. Over both builds, 416 points of
 assertion code, 74 of elaboration-only functions and 14 of a Verilator fault
 are excluded.
 

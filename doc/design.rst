@@ -119,11 +119,11 @@ Replay queue
 ------------
 
 ``bxw_ingress`` holds two replay queues, the shared queue of ``Cfg.ReplayDepth``
-entries and the hold queue of ``Cfg.NumSm`` entries. A replayed operation waits
-in the hold queue when it waits for an invalidation job (``WaitReadHold`` or
-``WaitEvictJob``), or for order behind a hold queue entry of its line, and the
-hold queue has room. Every other replay, and one that finds the hold queue
-full, waits in the shared queue. An entry of the shared queue waits until an
+entries and the hold queue of ``SmLiveOps`` (4) entries per SM, 128 in the
+large build and 32 in the small one. A replayed operation waits in the hold
+queue when it waits for an invalidation job (``WaitReadHold`` or
+``WaitEvictJob``), or for order behind a hold queue entry of its line. Every
+other replay waits in the shared queue. An entry of the shared queue waits until an
 unblock pulse (an MSHR, pool entry, write-back entry or tracker entry freed)
 or was written within four cycles of one. An entry of the hold queue waits in
 the same way for ``hold_release``, which ``bxw_binv`` pulses when it releases a
@@ -146,12 +146,21 @@ source (hold queue or not) of every operation in flight in a FIFO of
 ``Cfg.ReplayDepth`` entries, which pops at ``retire``. Operations leave T3 in
 issue order, so its head is the retiring operation.
 
-While no SM has more than one waiting operation, all of them fit in the hold
-queue, so waiters never take a shared entry or stop the issue of unrelated
-requests. An SM has more than one only with operations that it had issued
-before its first one was written to the hold queue. When the waiting
-operations of all SMs exceed ``Cfg.NumSm``, the rest wait in the shared
-queue.
+An SM has more than one waiting operation only with operations that it had
+issued before its first one was written to the hold queue, and these are
+bounded by a second count per SM, of its live operations. An operation is live
+from the cycle it leaves the SM's port queue for the group register until it
+leaves T3 without being written to either replay queue. The arbiter also skips
+an SM while ``SmLiveOps`` of its operations are live. Every waiting operation
+is live, so no SM ever has more than ``SmLiveOps`` entries in the hold queue,
+and a hold push always finds room (assertion ``hold_push_finds_room``).
+Waiters never take a shared entry or stop the issue of unrelated requests.
+
+An operation is live for five cycles when it passes T3 at once (group
+register, T0 to T3), and the arbiter reads a registered copy of the count, so
+one SM alone is issued at most four operations in six cycles. With two or more
+SMs requesting, the limit costs nothing, because the round-robin turn of each
+SM is then at least two cycles.
 
 An operation whose line matches, at T2, an older (sequence number) entry of
 either queue is replayed at T3 too. The arbiter also skips every SM whose head

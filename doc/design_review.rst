@@ -6,7 +6,8 @@ worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the performance budgets. A
 second review of the plan added the cases R16 to R21, and a review of the
 tracking and back-invalidation design as built added R22 to R27. R28 was
-found by a top-level test that hung. Every case below held for the plan or the design in which it was found. The last column names the test or run that
+found by a top-level test that hung. A code review of release 1.0 added R29 and
+R30. Every case below held for the plan or the design in which it was found. The last column names the test or run that
 covers it. A case whose fix is not complete keeps its failing test in the
 suite, listed as a known issue.
 
@@ -187,15 +188,16 @@ suite, listed as a known issue.
        SM stops every port until its next window.
      - Performance
      - Requests that wait for a read slot or an eviction job, and the later
-       requests of their lines, wait in a hold queue with one entry per SM.
+       requests of their lines, wait in a hold queue with one entry per SM
+       (four since R29).
        Only a released read slot or a freed eviction job opens it, and it
        does not count against the issue of new requests. An SM with a
-       waiting request issues no further request until it has left, so one
-       entry per SM is enough unless an SM sent several waiting requests
-       before its first one began to wait. The interface specification
-       bounds the other ports at 0.90 of their unthrottled rate while the
-       waiting requests fit in the hold queue.
-     - ``review_r23_throttled_readers``, ``throttled_sm_isolation``
+       waiting request issues no further request until it has left. R29
+       sizes the queue for the requests that an SM sent before its first one
+       began to wait. The interface specification bounds the other ports at
+       0.90 of their unthrottled rate.
+     - ``review_r23_throttled_readers``, ``throttled_sm_isolation``,
+       ``hold_queue_bound``
    * - R24
      - ``target_hold_ok`` stops the targets of every MSHR, so a store miss to
        an unrelated line waits behind read targets held on a throttled job.
@@ -212,7 +214,7 @@ suite, listed as a known issue.
        victim finds no eviction job in a set that has a line without sharers
        is replayed with ``WaitVictim``, leaves the replay queue at once and
        chooses again with that preference. Misses that still wait for an
-       eviction job wait in the hold queue with one entry per SM (see R23),
+       eviction job wait in the hold queue (see R23 and R29),
        so misses of sixteen SMs waiting for eight eviction jobs leave the
        shared queue to other requests.
      - ``review_r25_eviction_class``, ``low_budget_prefers_unshared``, the
@@ -261,3 +263,17 @@ suite, listed as a known issue.
        the read slots of a held line, then a system-scope atomic, a read and
        four stores of the line behind them), ``budget_throttle``, and
        ``hunt_one_line`` over seeds 4001 to 4060 in both builds
+   * - R29
+     - Several SMs each send a burst of reads of a held line beyond the held
+       read slots. Each SM has its first read and the reads already behind it
+       in the pipeline written to the hold queue of one entry per SM, which
+       fills, and the rest wait in the shared queue. New requests on every
+       port then stop, and in the small build the reads that overflowed never
+       left the shared queue.
+     - Performance, hang
+     - The hold queue has ``SmLiveOps`` (4) entries per SM, an SM takes no
+       request from its port while four of its requests are live, no replay
+       overflows into the shared queue, and an assertion checks that a hold
+       push finds room.
+     - ``hold_queue_bound``: ratio 0.240 in the large build and a hang in the
+       small one before the fix

@@ -212,22 +212,23 @@ a request accepted at least once in every 100 cycles. After a stall of the
 request ports, for example while a response port is held not ready, the count
 starts at the first acceptance on any port.
 
-A request that cannot be performed yet waits inside the slice. Requests that
-wait for an invalidation job have waiting places of their own, one for each SM
-(32 in the large build, 8 in the small one). These are reads of a line with
-invalidations outstanding while no held read slot is free, misses whose victim
-needs an eviction job while none is free, and the later requests of the same
-lines. While an SM has such a waiting request, the slice takes no further
-request from its queue, so its port is back-pressured once the queue is full.
-Ports of SMs without one are not held back. Requests of other SMs to other
-lines are accepted and served as if no SM were throttled. With one SM's
-budget exhausted for a whole window while every other SM streams hits and
-misses to other lines, the sector responses per cycle of those SMs must stay
-at or above 0.90 of the same run without throttling. The bound holds while the
-waiting requests fit in their places. An SM has more than one waiting request
-only when it sent them before its first one began to wait. Requests beyond
-the places share the places of all other requests, and the bound does not
-hold while they wait.
+At most four requests of one SM are taken from its queue and not yet
+performed, queued on a miss or given a held slot, so one SM alone has at most
+four requests taken from its queue in any six cycles. A request that
+cannot be performed yet waits inside the slice. Requests that wait for an
+invalidation job have waiting places of their own, four for each SM (128 in
+the large build, 32 in the small one), so every such request of an SM finds a
+place. These are reads of a line with invalidations outstanding while no held
+read slot is free, misses whose victim needs an eviction job while none is
+free, and the later requests of the same lines. While an SM has such a waiting
+request, the slice takes no further request from its queue, so its port is
+back-pressured once the queue is full. Ports of SMs without one are not held
+back. Requests of other SMs to other lines are accepted and served as if no
+SM were throttled. With one SM's budget exhausted for a whole window while
+every other SM streams hits and misses to other lines, the sector responses
+per cycle of those SMs must stay at or above 0.90 of the same run without
+throttling. The bound also holds when several SMs each sent several waiting
+requests before their first one began to wait.
 
 Scopes
 ~~~~~~

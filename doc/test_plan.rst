@@ -613,6 +613,17 @@ Tests
        SMs' responses per cycle in the throttled run must be at least 0.90 of
        those in the other run, and both figures are reported
      - Requests that meet (credits or budget exhausted); Budget
+   * - ``hold_queue_bound``
+     - The two runs of ``throttled_sm_isolation``, with other held reads. SM 0
+       first sends 16 reads of the two lines, which take every held read slot.
+       Then each of 10 readers (3 in the small build) in turn sends 8 reads of
+       the lines back to back, 40 cycles apart, so that several reads of one
+       SM are past its port before its first one waits. Every reader must have
+       had at least three reads of its burst accepted within its 40 cycles,
+       and the ratio must be at least 0.90 as in ``throttled_sm_isolation``.
+       The 80 waiting reads of the readers (24 in the small build) are 2.5
+       times (3 times) the places of a hold queue of one entry per SM
+     - Requests that meet (credits or budget exhausted); R23
    * - ``hunt_hot_set``
      - Every kind and scope from every SM on ``Cfg.Ways`` plus 1 lines of
        one set and one atomic line, with 25% system scope, L1s of 8 sectors,

@@ -47,9 +47,9 @@ module bxw_ingress
   // longer than a full round-robin turn across both stages
   localparam int unsigned AgeEscapeCycles = 64;
   localparam int unsigned HazardLineBits = 16;
-  // the hold queue has one entry per sm
   localparam int unsigned SharedDepth = Cfg.ReplayDepth;
-  localparam int unsigned HoldDepth = Cfg.NumSm;
+  localparam int unsigned HoldDepth = hold_entries(Cfg);
+  localparam int unsigned LiveWidth = $clog2(SmLiveOps + 1);
   localparam int unsigned SmIndexWidth = $clog2(Cfg.NumSm);
   localparam int unsigned ReplayCountWidth = $clog2(SharedDepth + 1);
   localparam int unsigned HoldCountWidth = $clog2(HoldDepth + 1);
@@ -92,6 +92,9 @@ module bxw_ingress
   logic [       HoldDepth-1:0] hold_line_match;
   logic                        hold_owner;
   logic [       Cfg.NumSm-1:0] sm_held_q;
+  logic [       Cfg.NumSm-1:0] sm_full_q;
+  logic [       Cfg.NumSm-1:0] sm_blocked;
+  logic [       Cfg.NumSm-1:0] sm_pop;
   logic                        hold_head_valid;
   op_t                         hold_head_op;
   logic                        hold_pop;
@@ -170,7 +173,8 @@ module bxw_ingress
         .req_valid_i         (member_valid),
         .req_ready_o         (member_ready),
         .req_i               (member_req),
-        .sm_held_i           (sm_held_q[FirstSm+:Members]),
+        .sm_held_i           (sm_blocked[FirstSm+:Members]),
+        .pop_o               (sm_pop[FirstSm+:Members]),
         .replay_entry_valid_i(shared_valid),
         .replay_entry_line_i (shared_line),
         .credit_want_o       (credit_want[g]),
@@ -200,9 +204,8 @@ module bxw_ingress
   // A request that waits for a job, a read slot or an eviction job, or for an older request of
   // such a line, goes to the hold queue, which only a released read slot or eviction job opens.
   // The port of an sm is held back from the push until each of its waiting requests has left T3
-  // without coming back to the hold queue, so the queue takes new waiters from one sm only while
-  // they were issued before its port was held. A full hold queue sends a waiter to the shared
-  // queue.
+  // without coming back to the hold queue. An sm also takes no request from its port while
+  // SmLiveOps of its requests are live, so its waiters always fit in its share of the hold queue.
   for (genvar e = 0; e < HoldDepth; e++) begin : gen_hold_match
     assign hold_line_match[e] = hold_valid[e] && hold_line[e] == replay_op_i.line;
   end
@@ -210,19 +213,25 @@ module bxw_ingress
   assign hold_wait = replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob} ||
       (replay_op_i.replay_wait == WaitOrder && hold_line_match != '0);
   assign hold_owner = retire_i && flight_head.from_hold;
-  assign hold_push = replay_valid_i && hold_wait && 32'(hold_count) < HoldDepth;
-  assign shared_push = replay_valid_i && !hold_push;
+  assign hold_push = replay_valid_i && hold_wait;
+  assign shared_push = replay_valid_i && !hold_wait;
+  assign sm_blocked = sm_held_q | sm_full_q;
 
-  // waiting requests of each sm, in the hold queue or back in flight from it
+  // Waiting requests of each sm, in the hold queue or back in flight from it, and its live
+  // requests, taken from its port queue and not yet through T3 for the last time.
   for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_sm_waiters
     logic enter;
     logic leave;
+    logic done;
     logic [HoldCountWidth-1:0] waiters_q;
     logic [HoldCountWidth-1:0] waiters_next;
+    logic [LiveWidth-1:0] live_q;
+    logic [LiveWidth-1:0] live_next;
 
     assign enter = hold_push && !hold_owner &&
         replay_op_i.req.sm[SmIndexWidth-1:0] == SmIndexWidth'(sm);
     assign leave = hold_owner && !hold_push && flight_head.sm == SmIndexWidth'(sm);
+    assign done = retire_i && !replay_valid_i && flight_head.sm == SmIndexWidth'(sm);
 
     always_comb begin
       waiters_next = waiters_q;
@@ -233,13 +242,26 @@ module bxw_ingress
       end
     end
 
+    always_comb begin
+      live_next = live_q;
+      if (sm_pop[sm] && !done) begin
+        live_next = live_q + 1'b1;
+      end else if (done && !sm_pop[sm]) begin
+        live_next = live_q - 1'b1;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         waiters_q <= '0;
         sm_held_q[sm] <= 1'b0;
+        live_q <= '0;
+        sm_full_q[sm] <= 1'b0;
       end else begin
         waiters_q <= waiters_next;
         sm_held_q[sm] <= waiters_next != '0;
+        live_q <= live_next;
+        sm_full_q[sm] <= 32'(live_next) >= SmLiveOps;
       end
     end
   end
@@ -500,6 +522,11 @@ module bxw_ingress
                    (32'(replay_count) + 32'(in_flight_q)) <= SharedDepth)
   else $error("bxw_ingress: replay entries and operations in flight exceed the queue");
 
+  // every sm keeps at most SmLiveOps requests live, so the hold queue never fills
+  hold_push_finds_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_push |-> 32'(hold_count) < HoldDepth)
+  else $error("bxw_ingress: hold queue full at a push");
+
   hold_leaves_with_shared_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_pop |-> new_issue_ok)
   else $error("bxw_ingress: hold entry left without a shared entry to come back to");
@@ -510,6 +537,17 @@ module bxw_ingress
                      !(gen_sm_waiters[sm].leave && gen_sm_waiters[sm].waiters_q == '0) &&
                      !(gen_sm_waiters[sm].enter && 32'(gen_sm_waiters[sm].waiters_q) == HoldDepth))
     else $error("bxw_ingress: waiting request count of sm %0d wrapped", sm);
+
+    live_within_places :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(gen_sm_waiters[sm].live_q) <= SmLiveOps &&
+                     !(gen_sm_waiters[sm].done && gen_sm_waiters[sm].live_q == '0))
+    else $error("bxw_ingress: live request count of sm %0d out of range", sm);
+
+    waiters_are_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(gen_sm_waiters[sm].waiters_q) <= 32'(gen_sm_waiters[sm].live_q))
+    else $error("bxw_ingress: sm %0d has more waiting than live requests", sm);
   end
 
   hold_owner_is_replayed_sm :

@@ -18,8 +18,9 @@ module bxw_ingress_group
     output logic req_ready_o[Members],
     input  req_t req_i      [Members],
 
-    // sms that own a hold entry
-    input logic [Members-1:0] sm_held_i,
+    // sms that own a hold entry or have no live place left
+    input  logic [Members-1:0] sm_held_i,
+    output logic [Members-1:0] pop_o,
 
     // shared replay queue lines for the hazard mask
     input logic                     replay_entry_valid_i[HazardEntries],
@@ -177,6 +178,7 @@ module bxw_ingress_group
     end
   end
 
+  assign pop_o           = pop;
   assign credit_want_o   = (head_present & ~hazard & needs_credit) != '0;
   assign credit_take_o   = load && ((needs_credit & grant) != '0);
   assign winner_valid_o  = winner_valid_q;

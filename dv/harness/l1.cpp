@@ -331,6 +331,7 @@ void L1::sample(Vbxw_top* top, uint64_t cycle) {
     pending.accept = cycle;
     DEBUG("sm%d: %s tag %d to %llx accepted", sm_, req_kind_name(pending.request.kind), pending.request.tag,
           (unsigned long long)pending.request.addr);
+    accepted++;
     if (!first_accept) first_accept = cycle;
     pending.accept_epoch = epoch_;
     if (monitor) monitor->request_accepted(sm_, pending.request, cycle);

@@ -135,6 +135,7 @@ class L1 {
   uint64_t responses = 0;
   uint64_t countable = 0;
   uint64_t victim_acks = 0;
+  uint64_t accepted = 0;
   uint64_t first_accept = 0;
   uint64_t last_response = 0;
 

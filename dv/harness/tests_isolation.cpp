@@ -1,6 +1,9 @@
+#include <algorithm>
 #include <memory>
+#include <string>
 #include <vector>
 
+#include "isolation.h"
 #include "log.h"
 #include "scenario.h"
 #include "tests.h"
@@ -11,7 +14,6 @@ constexpr int kThrottled = 1;
 constexpr int kWriter = 0;
 constexpr int kFirstReader = 2;
 constexpr int kHeldLines = 2;
-constexpr int kReadsOfHeld = 12;
 constexpr uint32_t kHeldWindow = 12000;
 constexpr uint64_t kWarmup = 300;
 constexpr uint64_t kMeasureCycles = 6000;
@@ -24,8 +26,7 @@ constexpr double kMinRatio = 0.90;
 // streaming lines lie above every line that fresh_line hands out, inside one forced exclusive window
 constexpr uint64_t kStreamHigh = uint64_t{1} << 24;
 
-int readers() { return kCfg.num_sm >= 16 ? 4 : 2; }
-int first_streamer() { return kFirstReader + readers(); }
+int first_streamer(const HeldReads& held) { return kFirstReader + held.readers; }
 
 int set_bits() {
   int bits = 0;
@@ -47,16 +48,16 @@ struct StreamProgram {
   std::vector<std::vector<uint64_t>> hit_lines;
   std::vector<std::vector<StreamOp>> ops;
 
-  explicit StreamProgram(uint64_t seed) {
+  StreamProgram(uint64_t seed, const HeldReads& held) {
     Rng rng(seed);
     uint64_t next_high = kStreamHigh;
     hit_lines.resize(kCfg.num_sm);
     ops.resize(kCfg.num_sm);
-    int streamers = kCfg.num_sm - first_streamer();
+    int streamers = kCfg.num_sm - first_streamer(held);
     int per_sm = static_cast<int>(4 * kMeasureCycles) / streamers + 64;
     uint32_t hit_base = 16;
     uint32_t miss_base = hit_base + kHitSets;
-    for (int sm = first_streamer(); sm < kCfg.num_sm; sm++) {
+    for (int sm = first_streamer(held); sm < kCfg.num_sm; sm++) {
       for (int i = 0; i < kHitLines; i++)
         hit_lines[sm].push_back(
             Tb::line_in_set(next_high++, hit_base + static_cast<uint32_t>(rng.range(0, kHitSets - 1))));
@@ -84,12 +85,16 @@ struct RunResult {
   uint64_t responses = 0;
   uint64_t issued = 0;
   int held_reads_waiting = 0;
+  int burst_accepted_min = 1 << 30;
   bool held_store_waiting = false;
   bool throttled_sm_invalidated = false;
 };
 
-RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
+RunResult isolation_run(Tb& tb, const StreamProgram& program, const HeldReads& held_reads_setup, bool throttled) {
   RunResult result;
+  const int streamer = first_streamer(held_reads_setup);
+  const int reads_of_held =
+      held_reads_setup.reads + held_reads_setup.writer_reads + held_reads_setup.readers * held_reads_setup.burst;
   const char* name = throttled ? "throttled run" : "unthrottled run";
   boot(tb);
 
@@ -97,7 +102,7 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
   int window_log2 = 24 + set_bits() + 7;
   set_forced_window(tb, 0, kStreamHigh << (set_bits() + 7), window_log2, true);
 
-  for (int sm = first_streamer(); sm < kCfg.num_sm; sm++) {
+  for (int sm = streamer; sm < kCfg.num_sm; sm++) {
     tb.l1[sm]->settings.caching = false;
     tb.l1[sm]->settings.victim_fills = false;
     tb.l1[sm]->settings.max_outstanding = kStreamOutstanding;
@@ -106,7 +111,7 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
         tb.l1[sm]->store(line * kLineBytes + static_cast<uint64_t>(sector) * kSectorBytes, 0xffffffffu,
                          random_sector(tb.rng));
   }
-  for (int i = 0; i < readers(); i++) tb.l1[kFirstReader + i]->settings.caching = false;
+  for (int i = 0; i < held_reads_setup.readers; i++) tb.l1[kFirstReader + i]->settings.caching = false;
   tb.drain();
 
   // both runs write the budget registers on the same cycle, the unthrottled one with the reset values
@@ -129,13 +134,25 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
 
   // reads of the held lines by several sms, each waiting for its line's job
   std::vector<TrackerPtr> held_reads;
-  for (int i = 0; i < kReadsOfHeld; i++) {
+  auto read_held = [&](int sm, int i) {
     held_reads.push_back(tracker());
-    tb.l1[kFirstReader + i % readers()]->load(
+    tb.l1[sm]->load(
         held[static_cast<size_t>(i) % held.size()] * kLineBytes + kSectorBytes * static_cast<uint64_t>(i % kSectors),
         kScopeGpu, handler_of(held_reads.back()));
-  }
+  };
+  for (int i = 0; i < held_reads_setup.reads; i++) read_held(kFirstReader + i % held_reads_setup.readers, i);
+  for (int i = 0; i < held_reads_setup.writer_reads; i++) read_held(kWriter, i);
   tb.run(100);
+
+  // then each reader alone sends a burst, so that several of its reads are in the pipeline when
+  // the first one begins to wait
+  for (int reader = 0; reader < held_reads_setup.readers && held_reads_setup.burst > 0; reader++) {
+    uint64_t accepted = tb.l1[kFirstReader + reader]->accepted;
+    for (int i = 0; i < held_reads_setup.burst; i++) read_held(kFirstReader + reader, i);
+    tb.run(static_cast<uint64_t>(held_reads_setup.gap));
+    result.burst_accepted_min =
+        std::min(result.burst_accepted_min, static_cast<int>(tb.l1[kFirstReader + reader]->accepted - accepted));
+  }
 
   // every other sm streams hits and misses for a fixed window
   uint64_t start = tb.cycle + kWarmup;
@@ -145,7 +162,7 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
   std::vector<Op> kinds;
   tb.hooks.push_back([&] {
     if (tb.cycle >= end) return;
-    for (int sm = first_streamer(); sm < kCfg.num_sm; sm++) {
+    for (int sm = streamer; sm < kCfg.num_sm; sm++) {
       L1& cache = *tb.l1[sm];
       if (!cache.can_issue() || next[sm] >= program.ops[sm].size()) continue;
       const StreamOp& entry = program.ops[sm][next[sm]++];
@@ -161,7 +178,7 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
   tb.run(end - tb.cycle);
   tb.hooks.pop_back();
 
-  for (int sm = first_streamer(); sm < kCfg.num_sm; sm++)
+  for (int sm = streamer; sm < kCfg.num_sm; sm++)
     if (next[sm] >= program.ops[sm].size()) ERROR("%s: sm%d ran out of its program inside the window", name, sm);
   for (const TrackerPtr& read : held_reads)
     if (!read->done) result.held_reads_waiting++;
@@ -172,10 +189,10 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
 
   // the reset values return at the boundary that ends the throttled window, so the flush is not throttled
   if (throttled) {
-    if (result.throttled_sm_invalidated || !result.held_store_waiting || result.held_reads_waiting < kReadsOfHeld)
+    if (result.throttled_sm_invalidated || !result.held_store_waiting || result.held_reads_waiting < reads_of_held)
       ERROR("%s: the jobs of the held lines ended inside the window (%d of %d reads still waiting), so the case "
             "was not reached",
-            name, result.held_reads_waiting, kReadsOfHeld);
+            name, result.held_reads_waiting, reads_of_held);
     write_budget_register(tb, reg::kBudget, 256);
     write_budget_register(tb, reg::kWindow, 256);
   }
@@ -203,7 +220,7 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
   INFO("%s: %llu streaming requests issued, %llu answered in the window of %llu cycles (%.3f per cycle), %d of %d "
        "held reads waiting at its end, window boundary @%llu",
        name, (unsigned long long)result.issued, (unsigned long long)result.responses,
-       (unsigned long long)kMeasureCycles, result.throughput, result.held_reads_waiting, kReadsOfHeld,
+       (unsigned long long)kMeasureCycles, result.throughput, result.held_reads_waiting, reads_of_held,
        (unsigned long long)boundary);
   INFO("%s: answered in the window: %llu read hits, %llu store hits, %llu read misses, %llu store misses", name,
        (unsigned long long)by_kind[0], (unsigned long long)by_kind[1], (unsigned long long)by_kind[2],
@@ -216,14 +233,23 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, bool throttled) {
 
 }  // namespace
 
-// one sm out of tokens for a long window must not slow the traffic of the others
-BXW_TEST(throttled_sm_isolation) {
-  StreamProgram program(tb.rng.next());
-  RunResult free_run = isolation_run(tb, program, false);
-  RunResult held_run = isolation_run(tb, program, true);
-  tb.report("isolation unthrottled responses per cycle", free_run.throughput);
-  tb.report("isolation throttled responses per cycle", held_run.throughput);
+double isolation_ratio(Tb& tb, const HeldReads& held, const std::string& label, int* burst_accepted) {
+  StreamProgram program(tb.rng.next(), held);
+  RunResult free_run = isolation_run(tb, program, held, false);
+  RunResult held_run = isolation_run(tb, program, held, true);
+  tb.report(label + " unthrottled responses per cycle", free_run.throughput);
+  tb.report(label + " throttled responses per cycle", held_run.throughput);
+  if (burst_accepted != nullptr) *burst_accepted = held_run.burst_accepted_min;
   double ratio = free_run.throughput > 0 ? held_run.throughput / free_run.throughput : 0.0;
   if (free_run.responses == 0) ERROR("the unthrottled run answered no streaming request in its window");
-  tb.measure("isolation throttled to unthrottled ratio", ratio, ">=", kMinRatio);
+  tb.measure(label + " throttled to unthrottled ratio", ratio, ">=", kMinRatio);
+  return ratio;
+}
+
+// one sm out of tokens for a long window must not slow the traffic of the others
+BXW_TEST(throttled_sm_isolation) {
+  HeldReads held;
+  held.readers = kCfg.num_sm >= 16 ? 4 : 2;
+  held.reads = 12;
+  isolation_ratio(tb, held, "isolation");
 }

@@ -80,9 +80,17 @@ package bxw_pkg;
       FilterBits: 1024
   };
 
-  // the shared replay queue, then one hold entry per sm
+  // Requests of one sm between its port queue and their last pass through T3. Every one of them
+  // may end up waiting in the hold queue, so the hold queue has this many entries per sm.
+  localparam int unsigned SmLiveOps = 4;
+
+  function automatic int unsigned hold_entries(cfg_t cfg);
+    return cfg.NumSm * SmLiveOps;
+  endfunction
+
+  // the shared replay queue, then the hold queue
   function automatic int unsigned replay_entries(cfg_t cfg);
-    return cfg.ReplayDepth + cfg.NumSm;
+    return cfg.ReplayDepth + hold_entries(cfg);
   endfunction
 
   // build chosen by the file list

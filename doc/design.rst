@@ -118,24 +118,34 @@ is always a free one.
 Replay queue
 ------------
 
-``bxw_ingress`` holds two replay queues, the shared queue of ``Cfg.ReplayDepth``
-entries and the hold queue of ``SmLiveOps`` (4) entries per SM, 128 in the
-large build and 32 in the small one. A replayed operation waits in the hold
-queue when it waits for an invalidation job (``WaitReadHold`` or
-``WaitEvictJob``), or for order behind a hold queue entry of its line. Every
-other replay waits in the shared queue. An entry of the shared queue waits until an
-unblock pulse (an MSHR, pool entry, write-back entry or tracker entry freed)
-or was written within four cycles of one. An entry of the hold queue waits in
-the same way for ``hold_release``, which ``bxw_binv`` pulses when it releases a
-read slot or frees an eviction job. A ``WaitOrder`` entry is written to the
-hold queue already released when no entry ahead of it waits, because the queue
-order alone keeps it behind the older entries of its line, and no
-``hold_release`` need come after they have left. Otherwise it waits for the
-pulse that releases the entries ahead of it. Waiting entries leave in order within each
-queue and ahead of new requests, the shared head first. New requests are not
-issued, and the hold head does not leave, while the free shared entries do not
-cover the operations in flight between issue and T3, so every operation in
-flight can always be replayed. The hold queue does not count in this check.
+``bxw_ingress`` holds two replay queues, the shared queue of
+``Cfg.ReplayDepth`` entries and the hold queue of ``SmLiveOps`` (4) entries
+per SM, 128 in the large build and 32 in the small one. A replayed operation
+waits in the hold queue when it waits for an invalidation job
+(``WaitReadHold`` or ``WaitEvictJob``), or for order behind a hold queue entry
+of its line. Every other replay waits in the shared queue. An entry of the
+shared queue waits until an unblock pulse (an MSHR, pool entry, write-back
+entry or tracker entry freed) or was written within four cycles of one. A
+``WaitPool`` entry waits for ``pool_release`` instead, the number of
+store-data pool entries freed in the cycle. A release of n entries releases
+the n oldest ``WaitPool`` entries that are still waiting. Releases that find
+fewer such entries are kept for four cycles and release ``WaitPool`` entries
+written in that time, because a store that was between T0 and T3 when the
+entry was freed saw the pool empty. A store released this way that leaves T3
+replayed for another reason (its victim has no write-back entry, for example)
+has left the pool entry free, so ``bxw_ingress`` hands its release on to the
+next ``WaitPool`` entry. The in-flight FIFO records which operations were
+released for the pool. An entry of the hold queue waits in the same way for
+``hold_release``, which ``bxw_binv`` pulses when it releases a read slot or
+frees an eviction job. A ``WaitOrder`` entry is written to the hold queue
+already released when no entry ahead of it waits, because the queue order
+alone keeps it behind the older entries of its line, and no ``hold_release``
+need come after they have left. Otherwise it waits for the pulse that releases
+the entries ahead of it. Waiting entries leave in order within each queue and
+ahead of new requests, the shared head first. New requests are not issued, and
+the hold head does not leave, while the free shared entries do not cover the
+operations in flight between issue and T3, so every operation in flight can
+always be replayed. The hold queue does not count in this check.
 
 Each SM has a count of its waiting operations, which goes up when one of its
 operations is written to the hold queue and down when an operation that left
@@ -178,10 +188,15 @@ A replayed operation carries in ``replay_wait`` what it waits for:
      - Cause at T3
      - Holds back
    * - ``WaitMshr``
-     - No MSHR, target slot, pool entry, write-back or tracker entry, a busy
-       frame, a closed or full MSHR, a system-scope request meeting a live
-       MSHR, or a new request held back by another ``WaitMshr`` entry
+     - No MSHR, target slot, write-back or tracker entry, a busy frame, a
+       closed or full MSHR, a system-scope request meeting a live MSHR, or a
+       new request held back by another ``WaitMshr`` or ``WaitPool`` entry
      - Every new request that needs an allocation
+   * - ``WaitPool``
+     - A store or atomic that needs a pool entry while none is offered, when
+       it allocates or when the live MSHR of its line would take it as a
+       target
+     - As ``WaitMshr``
    * - ``WaitVictim``
      - An allocation whose victim needs an eviction job while none is
        offered, in a set that has a valid way without sharers, inv pending or
@@ -433,10 +448,9 @@ memory model interleaves the beats of ready bursts, so a burst ends about 10
 is held about 131 and 138 cycles. A freed entry also stays idle for about 4
 cycles until a replayed store takes it, so on average 31 of 32 and 15.7 of 16
 entries are in use. Little's law then gives 31 x 4 / 131 = 0.95 and
-15.7 x 8 / 138 = 0.91. The stores that find the pool empty wait in the replay queue
-(``WaitMshr``) and re-enter at every release, so the tag pipeline is busy in
-about 98% of the cycles, but these replays take only slots that the three
-passes per line leave free.
+15.7 x 8 / 138 = 0.91. The stores that find the pool empty wait in the replay
+queue (``WaitPool``), and a release of n pool entries lets only the n oldest
+of them re-enter.
 
 Without the early return of the issue credit, the 24 (12) credits are the
 limit. None is left in 82% (large) and 92% (small) of the cycles, and the
@@ -518,8 +532,8 @@ The sink uses the same name with ``_i``. The top connects them by name.
        (arrays of ``Cfg.ReplayDepth + Cfg.NumSm``, the shared queue first),
        ``replay_waiting``, ``evict_waiting``
      - Contents of both replay queues for the same-line check at T3, and
-       registered flags that they hold a ``WaitMshr`` or a ``WaitEvictJob``
-       entry.
+       registered flags that they hold a ``WaitMshr`` or ``WaitPool``, or a
+       ``WaitEvictJob`` entry.
    * - tagpipe to ingress
      - ``init_done``
      - The tag RAM walk after reset is complete. No request is accepted before.
@@ -527,7 +541,14 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - ``unblock`` (pulse, ORed in the top)
      - An MSHR, pool, write-back or tracker entry was freed, a replayed
        request left T3 without being replayed again, or a miss was replayed
-       with ``WaitVictim``.
+       with ``WaitVictim``. Releases every shared entry but ``WaitPool`` ones.
+   * - mshr to ingress
+     - ``pool_release``
+     - Number of store-data pool entries freed in the cycle, combinational
+       from the free map, so that a freed entry idles no longer than a
+       registered unblock pulse left it. Releases as many ``WaitPool``
+       entries of the shared queue, oldest first, which are offered in the
+       same cycle.
    * - binv to ingress
      - ``hold_release`` (pulse, also ORed into ``unblock``)
      - A read slot was released or an eviction job freed. Opens the hold

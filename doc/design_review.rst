@@ -277,3 +277,17 @@ suite, listed as a known issue.
        push finds room.
      - ``hold_queue_bound``: ratio 0.240 in the large build and a hang in the
        small one before the fix
+   * - R30
+     - Stores that wait for a store-data pool entry are released with every
+       other replay by any freed resource, and every pool release lets all
+       of them re-enter, though only one can take the entry. In mixed
+       traffic they take issue slots ahead of new requests.
+     - Performance
+     - A store that lacks a pool entry waits with ``WaitPool``, which only
+       ``pool_release`` opens, one entry for each pool entry freed, oldest
+       first. A woken store that is sent back for another reason hands its
+       wake to the next one. The count leaves the MSHR unit unregistered, so
+       a freed entry idles no longer than before. An assertion checks that
+       the wakes never outnumber the entries freed.
+     - ``review_r9_dirty_stream`` (replay passes per cycle), the tag pipeline
+       unit testbench (``WaitPool`` only with its cause)

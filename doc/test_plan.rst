@@ -785,9 +785,14 @@ reported.
      - Largest number of AXI reads outstanding
      - ``Cfg.Mshrs``
    * - ``review_r9_dirty_stream``
-     - R and W beats per cycle with dirty victims
-     - reported, and fails below 0.92 (large) or 0.88 (small), the bound of
-       the design document (Streaming bound) less its margin
+     - R and W beats per cycle with dirty victims, and replay passes per
+       cycle, all and those woken by a freed pool entry (counted by a probe
+       bound into ``bxw_ingress``)
+     - reported. Fails when R or W falls below 0.92 (large) or 0.88 (small),
+       the bound of the design document (Streaming bound) less its margin,
+       or when the passes woken by the pool exceed 1.1 times the lines
+       written back per cycle plus 0.01, since every line frees one pool
+       entry and each freed entry wakes at most one store
    * - ``review_r8_inclusive_stream``
      - R beats per cycle over 4,000 cycles of primary misses into 16 sets in
        inclusive mode, so that every miss evicts a tracked line, and
@@ -967,7 +972,11 @@ sby stops while it writes the trace of the counterexample. The target fails
 either way, and the trace can be had from the same harness with the smtbmc
 engine in bmc mode.
 
-The proof ``ingress_replay`` checks the queue as the shared queue uses it.
+The proof ``ingress_replay`` checks the queue with the release rule of the
+hold queue's pulses for every entry. The shared queue releases ``WaitPool``
+entries by count (``CountPoolWakes``), which the proof does not cover.
+Simulation checks it with ``pool_wakes_within_releases``, ``head_release_rule``
+for the other entries, and the replay passes of ``review_r9_dirty_stream``.
 The hold queue adds one rule (``ReleaseOrderWaits``: an entry that waits for
 order alone is written released when nothing ahead of it waits), which the
 proof does not cover. Simulation checks it with ``head_release_rule`` and

@@ -11,6 +11,8 @@ DV_UNIT_BUILDS ?= large small
 DV_UNIT_COMMAND ?= $(SIM_UNIT)
 DV_EXTRA_VFLAGS ?=
 DV_EXTRA_SOURCES ?=
+# testbench probes bound into the rtl, read by the harness
+DV_PROBE_SOURCES := $(wildcard dv/probe/*.sv)
 DV_COVER_BUILD ?= $(DV_BUILD)/coverage
 # Verilator 5.052 joins the model into one file per build job, and puts every coverage point of the
 # large build into one function that took over twenty minutes to compile at -O1. The
@@ -37,17 +39,17 @@ DV_LARGE_BIN := $(DV_BUILD)/large/Vbxw_tb
 DV_SMALL_BIN := $(DV_BUILD)/small/Vbxw_tb
 
 # a failed build must not leave an older binary behind
-$(DV_LARGE_BIN): $(DV_HARNESS) $(DV_HEADERS) $(DV_RTL) $(DV_EXTRA_SOURCES) dv/dv.mk
+$(DV_LARGE_BIN): $(DV_HARNESS) $(DV_HEADERS) $(DV_RTL) $(DV_EXTRA_SOURCES) $(DV_PROBE_SOURCES) dv/dv.mk
 	@test -n "$(DV_TOOL)" || { echo "dv: no simulator command, include tools/tools.mk"; exit 1; }
 	@rm -f $@
-	$(DV_TOOL) $(DV_VFLAGS) -j $(DV_JOBS) -CFLAGS "$(DV_CFLAGS)" $(DV_SOURCES_LARGE) $(DV_EXTRA_SOURCES) \
+	$(DV_TOOL) $(DV_VFLAGS) -j $(DV_JOBS) -CFLAGS "$(DV_CFLAGS)" $(DV_SOURCES_LARGE) $(DV_EXTRA_SOURCES) $(DV_PROBE_SOURCES) \
 	  $(addprefix $(DV_HARNESS_DIR)/,$(notdir $(DV_HARNESS))) -Mdir $(DV_BUILD)/large > $(DV_BUILD)/large.log 2>&1 || \
 	  { tail -30 $(DV_BUILD)/large.log; exit 1; }
 
-$(DV_SMALL_BIN): $(DV_HARNESS) $(DV_HEADERS) $(DV_RTL) $(DV_EXTRA_SOURCES) dv/dv.mk
+$(DV_SMALL_BIN): $(DV_HARNESS) $(DV_HEADERS) $(DV_RTL) $(DV_EXTRA_SOURCES) $(DV_PROBE_SOURCES) dv/dv.mk
 	@test -n "$(DV_TOOL)" || { echo "dv: no simulator command, include tools/tools.mk"; exit 1; }
 	@rm -f $@
-	$(DV_TOOL) $(DV_VFLAGS) -j $(DV_JOBS) -CFLAGS "$(DV_CFLAGS) -DBXW_SMALL" $(DV_SOURCES_SMALL) $(DV_EXTRA_SOURCES) \
+	$(DV_TOOL) $(DV_VFLAGS) -j $(DV_JOBS) -CFLAGS "$(DV_CFLAGS) -DBXW_SMALL" $(DV_SOURCES_SMALL) $(DV_EXTRA_SOURCES) $(DV_PROBE_SOURCES) \
 	  $(addprefix $(DV_HARNESS_DIR)/,$(notdir $(DV_HARNESS))) -Mdir $(DV_BUILD)/small > $(DV_BUILD)/small.log 2>&1 || \
 	  { tail -30 $(DV_BUILD)/small.log; exit 1; }
 

@@ -34,9 +34,10 @@ module bxw_ingress
     output logic                     replay_waiting_o,
     output logic                     evict_waiting_o,
 
-    input logic init_done_i,
-    input logic unblock_i,
-    input logic hold_release_i
+    input logic                             init_done_i,
+    input logic                             unblock_i,
+    input logic [pool_count_width(Cfg)-1:0] pool_release_i,
+    input logic                             hold_release_i
 );
 
   // eight sms share one group register, which splits the 32-way choice into
@@ -60,6 +61,7 @@ module bxw_ingress
 
   typedef struct packed {
     logic                    from_hold;
+    logic                    pool_wake;
     logic [SmIndexWidth-1:0] sm;
   } flight_t;
 
@@ -88,6 +90,7 @@ module bxw_ingress
   logic                        shared_waiting;
   logic                        shared_evicts;
   logic                        hold_push;
+  logic                        pool_return;
   logic                        hold_wait;
   logic [       HoldDepth-1:0] hold_line_match;
   logic                        hold_owner;
@@ -217,6 +220,11 @@ module bxw_ingress
   assign shared_push = replay_valid_i && !hold_wait;
   assign sm_blocked = sm_held_q | sm_full_q;
 
+  // A store woken for a freed pool entry that is sent back for another reason has left the entry
+  // free, so its wake goes to the next store that waits for the pool.
+  assign pool_return = retire_i && flight_head.pool_wake && replay_valid_i &&
+      replay_op_i.replay_wait != WaitPool;
+
   // Waiting requests of each sm, in the hold queue or back in flight from it, and its live
   // requests, taken from its port queue and not yet through T3 for the last time.
   for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_sm_waiters
@@ -270,6 +278,7 @@ module bxw_ingress
   always_comb begin
     flight_push = '0;
     flight_push.from_hold = take_replay && !shared_head_valid;
+    flight_push.pool_wake = take_replay && shared_head_valid && shared_head_op.replay_wait == WaitPool;
     flight_push.sm        = take_replay ? replay_head_op.req.sm[SmIndexWidth-1:0] :
         new_req.sm[SmIndexWidth-1:0];
   end
@@ -291,14 +300,17 @@ module bxw_ingress
   );
 
   bxw_ingress_replay #(
-      .Cfg  (Cfg),
-      .Depth(SharedDepth)
+      .Cfg           (Cfg),
+      .Depth         (SharedDepth),
+      .CountPoolWakes(1'b1)
   ) u_replay (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .push_i         (shared_push),
       .push_op_i      (replay_op_i),
       .unblock_i      (unblock_i),
+      .pool_release_i (pool_release_i),
+      .pool_return_i  (pool_return),
       .fill_end_i     (fill_end_i),
       .fill_error_i   (fill_error_i),
       .fill_end_line_i(fill_end_line_i),
@@ -323,6 +335,8 @@ module bxw_ingress
       .push_i         (hold_push),
       .push_op_i      (replay_op_i),
       .unblock_i      (hold_release_i),
+      .pool_release_i ('0),
+      .pool_return_i  (1'b0),
       .fill_end_i     (fill_end_i),
       .fill_error_i   (fill_error_i),
       .fill_end_line_i(fill_end_line_i),

@@ -5,6 +5,7 @@ module bxw_ingress_replay
     parameter int unsigned Depth = Cfg.ReplayDepth,
     parameter int unsigned UnblockWindow = 4,
     parameter bit ReleaseOrderWaits = 1'b0,
+    parameter bit CountPoolWakes = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input logic clk_i,
@@ -15,7 +16,9 @@ module bxw_ingress_replay
     input op_t  push_op_i,
 
     // release events from the mshr unit
-    input logic unblock_i,
+    input logic                               unblock_i,
+    input logic [pool_count_width(Cfg)-1:0] pool_release_i,
+    input logic                               pool_return_i,
 
     // end of a fill of a line
     input logic                     fill_end_i,
@@ -38,6 +41,7 @@ module bxw_ingress_replay
 
   localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned WindowWidth = $clog2(UnblockWindow + 1);
+  localparam int unsigned WakeWidth = pool_count_width(Cfg) + 1;
 
   op_t                     storage          [Depth];
   logic [       Depth-1:0] valid_q;
@@ -54,6 +58,15 @@ module bxw_ingress_replay
   logic [ WindowWidth-1:0] window_q;
   logic                    order_released;
   logic                    release_on_push;
+  logic [       Depth-1:0] pool_waiting;
+  logic [       Depth-1:0] pool_woken;
+  logic                    push_pool;
+  logic                    push_woken;
+  logic [   WakeWidth-1:0] wakes;
+  logic [   WakeWidth-1:0] wakes_left;
+  logic [   WakeWidth-1:0] wakes_kept;
+  logic [   WakeWidth-1:0] pool_credit_q;
+  logic [ WindowWidth-1:0] pool_window_q;
 
   function automatic logic [PointerWidth-1:0] next_pointer(logic [PointerWidth-1:0] pointer);
     if (32'(pointer) == Depth - 1) begin
@@ -80,6 +93,56 @@ module bxw_ingress_replay
                           (valid_q & ~released_q) == '0;
   assign release_on_push = unblock_i || (window_q != '0) || order_released;
 
+  // Entries that wait for a store-data pool entry are released only by pool releases, at most one
+  // for each entry freed, oldest first. Wakes that find no such entry are kept for the unblock
+  // window, for a store that was past the pool check when the entry was freed.
+  for (genvar e = 0; e < Depth; e++) begin : gen_pool_waiting
+    assign pool_waiting[e] = CountPoolWakes && valid_q[e] && storage[e].replay_wait == WaitPool;
+  end
+
+  assign wakes = pool_credit_q + WakeWidth'(pool_release_i) + WakeWidth'(pool_return_i);
+  assign push_pool = CountPoolWakes && push_op_i.replay_wait == WaitPool;
+
+  always_comb begin
+    logic [WakeWidth-1:0] left;
+    left = wakes;
+    pool_woken = '0;
+    for (int unsigned offset = 0; offset < Depth; offset++) begin
+      logic [PointerWidth:0] index;
+      index = (PointerWidth + 1)'(head_q) + (PointerWidth + 1)'(offset);
+      if (32'(index) >= Depth) begin
+        index = index - (PointerWidth + 1)'(Depth);
+      end
+      if (pool_waiting[index[PointerWidth-1:0]] && !released_q[index[PointerWidth-1:0]] &&
+          left != '0) begin
+        pool_woken[index[PointerWidth-1:0]] = 1'b1;
+        left = left - 1'b1;
+      end
+    end
+    wakes_left = left;
+  end
+
+  assign push_woken = push_i && push_pool && wakes_left != '0;
+  assign wakes_kept = wakes_left - WakeWidth'(push_woken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_window_q <= '0;
+      pool_credit_q <= '0;
+    end else if (CountPoolWakes) begin
+      if (pool_release_i != '0 || pool_return_i) begin
+        pool_window_q <= WindowWidth'(UnblockWindow);
+      end else if (pool_window_q != '0) begin
+        pool_window_q <= pool_window_q - 1'b1;
+      end
+      if (pool_release_i != '0 || pool_return_i || pool_window_q > WindowWidth'(1)) begin
+        pool_credit_q <= (32'(wakes_kept) > Cfg.PoolEntries) ? WakeWidth'(Cfg.PoolEntries) : wakes_kept;
+      end else begin
+        pool_credit_q <= '0;
+      end
+    end
+  end
+
   // entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,11 +152,13 @@ module bxw_ingress_replay
       tail_q     <= '0;
     end else begin
       if (unblock_i) begin
-        released_q <= valid_q;
+        released_q <= released_q | pool_woken | (valid_q & ~pool_waiting);
+      end else if (pool_woken != '0) begin
+        released_q <= released_q | pool_woken;
       end
       if (push_i) begin
         valid_q[tail_q]    <= 1'b1;
-        released_q[tail_q] <= release_on_push;
+        released_q[tail_q] <= push_pool ? push_woken : release_on_push;
         tail_q             <= next_pointer(tail_q);
       end
       if (pop_i) begin
@@ -133,7 +198,7 @@ module bxw_ingress_replay
       pushed = push_i && tail_q == PointerWidth'(e);
       wait_reason = pushed ? push_op_i.replay_wait : storage[e].replay_wait;
       valid_next[e] = pushed || (valid_q[e] && !(pop_i && head_q == PointerWidth'(e)));
-      mshr_class_next[e] = valid_next[e] && wait_reason == WaitMshr;
+      mshr_class_next[e] = valid_next[e] && wait_reason inside {WaitMshr, WaitPool};
       evict_class_next[e] = valid_next[e] && wait_reason == WaitEvictJob;
     end
   end
@@ -150,7 +215,8 @@ module bxw_ingress_replay
     end
   end
 
-  assign head_valid_o    = valid_q[head_q] && released_q[head_q];
+  // a pool wake offers the head in its own cycle, because a freed pool entry idles until a store takes it
+  assign head_valid_o    = valid_q[head_q] && (released_q[head_q] || pool_woken[head_q]);
   assign head_op_o       = storage[head_q];
   assign count_o         = count_q;
   assign waiting_o       = waiting_q;
@@ -168,7 +234,7 @@ module bxw_ingress_replay
 
   always_comb begin
     for (int unsigned e = 0; e < Depth; e++) begin
-      mshr_entries[e]  = valid_q[e] && storage[e].replay_wait == WaitMshr;
+      mshr_entries[e]  = valid_q[e] && storage[e].replay_wait inside {WaitMshr, WaitPool};
       evict_entries[e] = valid_q[e] && storage[e].replay_wait == WaitEvictJob;
     end
   end
@@ -214,8 +280,26 @@ module bxw_ingress_replay
 
   head_release_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_valid_o == (count_q != '0 && unblocked_q[head_q]))
+                   !pool_waiting[head_q] |-> head_valid_o == (count_q != '0 && unblocked_q[head_q]))
   else $error("bxw_ingress: replay head offered against the unblock rule");
+
+  // entries released for the pool never outnumber the pool entries freed and the wakes handed back
+  longint unsigned pool_freed_total_q;
+  longint unsigned pool_woken_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_freed_total_q <= 0;
+      pool_woken_total_q <= 0;
+    end else begin
+      pool_freed_total_q <= pool_freed_total_q + 64'(pool_release_i) + 64'(pool_return_i);
+      pool_woken_total_q <= pool_woken_total_q + 64'($countones(pool_woken)) + 64'(push_woken);
+    end
+  end
+
+  pool_wakes_within_releases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pool_woken_total_q <= pool_freed_total_q)
+  else $error("bxw_ingress: more replays released for the pool than pool entries freed");
 
   // a push comes from T3, which holds the failed fill-done pass, so it needs no mark
   no_push_beside_fill_error :
@@ -250,11 +334,13 @@ module bxw_ingress_replay
     else $error("bxw_ingress: entry waiting for order alone heads the hold queue");
   end
 
-  // release flags form a prefix from the head, so only the head is checked
-  released_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (valid_q[head_q] && !released_q[head_q]) |-> (released_q == '0))
-  else $error("bxw_ingress: replay entry released behind a waiting head");
+  // without pool waits the release flags form a prefix from the head, so only the head is checked
+  if (!CountPoolWakes) begin : gen_prefix_checks
+    released_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (valid_q[head_q] && !released_q[head_q]) |-> (released_q == '0))
+    else $error("bxw_ingress: replay entry released behind a waiting head");
+  end
 `endif
 
 endmodule

@@ -61,6 +61,7 @@ module bxw_mshr
     output op_t  inject_op_o,
     input  logic inject_ready_i,
     output logic unblock_o,
+    output logic [pool_count_width(Cfg)-1:0] pool_released_o,
 
     // fill writes into the data banks
     output logic        fill_valid_o,
@@ -693,6 +694,7 @@ module bxw_mshr
       .pool_ok_o          (pool_ok_o),
       .pool_index_o       (pool_index_o),
       .pool_freed_o       (pool_freed),
+      .pool_released_o    (pool_released_o),
       .close_valid_i      (close_valid),
       .close_index_i      (stage_index_q),
       .filldone_valid_i   (filldone_valid_i),

@@ -23,6 +23,7 @@ module bxw_mshr_targets
     output logic                   pool_ok_o,
     output logic [PoolIdWidth-1:0] pool_index_o,
     output logic                   pool_freed_o,
+    output logic [pool_count_width(Cfg)-1:0] pool_released_o,
 
     // entry life
     input logic                   close_valid_i,
@@ -100,6 +101,7 @@ module bxw_mshr_targets
   logic                                  pool_second_ok_q;
   logic    [            PoolIdWidth-1:0] pool_second_q;
   logic                                  pool_freed_q;
+  logic    [ pool_count_width(Cfg)-1:0] pool_released;
 
   // queues
   logic                                  done_empty;
@@ -268,6 +270,13 @@ module bxw_mshr_targets
 
   assign pool_free_next = (pool_free_q & ~pool_take) | pool_release;
 
+  always_comb begin
+    pool_released = '0;
+    for (int unsigned p = 0; p < PoolEntries; p++) begin
+      pool_released = pool_released + pool_count_width(Cfg)'(pool_release[p]);
+    end
+  end
+
   // Two offers are kept in registers and refilled from the registered map, so
   // the take from t3 only chooses between them. A released entry can be offered
   // one cycle after it returns to the map.
@@ -325,6 +334,8 @@ module bxw_mshr_targets
   assign pool_ok_o    = pool_ok_q;
   assign pool_index_o = pool_index_q;
   assign pool_freed_o = pool_freed_q;
+  // the count leaves unregistered, because a freed entry idles until the store it wakes reaches T3
+  assign pool_released_o = pool_released;
 
   // closed entries waiting for their fill-done pass
   bxw_fifo #(

@@ -268,6 +268,7 @@ module bxw_tagpipe
   logic                                           victim_job_live;
   logic                                           older_replay;
   logic                                           append_ok;
+  logic                                           pool_short;
   logic                                           victim_dirty;
   logic                                           victim_ready;
   logic                                           alloc_ready;
@@ -590,6 +591,10 @@ module bxw_tagpipe
   // resources
   assign append_ok = !status_i.closed && !status_i.full && (!t3_store || pool_ok_i) &&
                      t3_req.scope != ScopeSystem;
+  // A store that meets its mshr waits for a pool entry only when the mshr would take it. A
+  // store that allocates needs one whatever else it lacks.
+  assign pool_short = t3_store && !pool_ok_i &&
+      (!mshr_live || (!status_i.closed && !status_i.full && t3_req.scope != ScopeSystem));
   assign victim_dirty = victim_state.valid && |victim_state.sector_dirty;
   // a sector miss in T4 can mark the prepared victim busy without a hold, so it is checked again
   assign victim_ready = t3_victim_found_q && !victim_state.busy &&
@@ -656,6 +661,7 @@ module bxw_tagpipe
       .victim_job_index_i  (victim_status_index_o),
       .append_ok_i         (append_ok),
       .alloc_ready_i       (alloc_ready),
+      .pool_short_i        (pool_short),
       .remove_ready_i      (remove_ready),
       .through_ready_i     (through_ready),
       .wb_index_i          (MaxWbIdWidth'(wb_index_i)),

@@ -52,6 +52,7 @@ module bxw_tagpipe_decide
     // resources
     input logic                      append_ok_i,
     input logic                      alloc_ready_i,
+    input logic                      pool_short_i,
     input logic                      remove_ready_i,
     input logic                      through_ready_i,
     input logic [  MaxWbIdWidth-1:0] wb_index_i,
@@ -247,6 +248,7 @@ module bxw_tagpipe_decide
             outcome = OutcomeRespond;
           end else if (mshr_live_i) begin
             outcome = append_ok_i ? OutcomeAppend : OutcomeReplay;
+            replay_wait_o = pool_short_i ? WaitPool : WaitMshr;
           end else if (system_atomic) begin
             outcome = remove_ready_i && (!remove_create || evict_job_ok_i) ? OutcomeRemove :
                                                                             OutcomeReplay;
@@ -264,7 +266,7 @@ module bxw_tagpipe_decide
             // preference for lines without sharers, before the miss waits for a job
             outcome = OutcomeReplay;
             if (!alloc_ready_i) begin
-              replay_wait_o = WaitMshr;
+              replay_wait_o = pool_short_i ? WaitPool : WaitMshr;
             end else if (unshared_way_i && op_i.replay_wait != WaitVictim) begin
               replay_wait_o = WaitVictim;
             end else begin

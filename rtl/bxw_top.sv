@@ -127,6 +127,7 @@ module bxw_top
   logic                                 fill_error;
   logic         [    LineAddrWidth-1:0] fill_end_line;
   logic                                 mshr_unblock;
+  logic         [pool_count_width(Cfg)-1:0] pool_released;
   logic         [    LineAddrWidth-1:0] cam_line;
   logic                                 cam_hit;
   logic         [      MshrIdWidth-1:0] cam_index;
@@ -340,6 +341,7 @@ module bxw_top
       .evict_waiting_o     (evict_waiting),
       .init_done_i         (init_done),
       .unblock_i           (unblock),
+      .pool_release_i      (pool_released),
       .hold_release_i      (binv_unblock)
   );
 
@@ -565,6 +567,7 @@ module bxw_top
       .inject_op_o         (inject_op),
       .inject_ready_i      (inject_ready),
       .unblock_o           (mshr_unblock),
+      .pool_released_o     (pool_released),
       .fill_valid_o        (fill_valid),
       .fill_o              (fill),
       .fill_ready_i        (fill_ready),

@@ -21,7 +21,19 @@ std::shared_ptr<const std::map<uint64_t, std::array<uint8_t, kLineBytes>>> snaps
   return image;
 }
 
+uint64_t replay_passes = 0;
+uint64_t pool_replay_passes = 0;
+
 }  // namespace
+
+// called by the probe bound into the ingress unit, once for each operation issued from a replay queue
+extern "C" void bxw_probe_replay_pass(unsigned char pool) {
+  replay_passes++;
+  if (pool) pool_replay_passes++;
+}
+
+uint64_t probe_replay_passes() { return replay_passes; }
+uint64_t probe_pool_replay_passes() { return pool_replay_passes; }
 
 Tb::Tb(uint64_t seed, int argc, char** argv)
     : rng(seed * 0x9e3779b97f4a7c15ULL + 7),

@@ -18,6 +18,11 @@
 class Vbxw_top;
 class VerilatedContext;
 
+// operations issued from the replay queues since the start of the run, and those of them woken
+// by a freed store-data pool entry
+uint64_t probe_replay_passes();
+uint64_t probe_pool_replay_passes();
+
 struct Measurement {
   std::string name;
   double value;

@@ -128,13 +128,31 @@ BXW_TEST(review_r9_dirty_stream) {
   tb.run(static_cast<uint64_t>(sets * kCfg.ways * 2 + 1500));
   uint64_t r_start = tb.mem.r_beats;
   uint64_t w_start = tb.mem.w_beats;
+  uint64_t replay_start = probe_replay_passes();
+  uint64_t pool_replay_start = probe_pool_replay_passes();
+  uint64_t bursts_start = tb.mem.writeback_bursts;
   uint64_t window = 3000;
   tb.run(window);
   tb.hooks.pop_back();
   double r_rate = static_cast<double>(tb.mem.r_beats - r_start) / static_cast<double>(window);
   double w_rate = static_cast<double>(tb.mem.w_beats - w_start) / static_cast<double>(window);
+  double replay_rate = static_cast<double>(probe_replay_passes() - replay_start) / static_cast<double>(window);
+  double pool_replay_rate =
+      static_cast<double>(probe_pool_replay_passes() - pool_replay_start) / static_cast<double>(window);
+  double line_rate = static_cast<double>(tb.mem.writeback_bursts - bursts_start) / static_cast<double>(window);
   tb.report("dirty stream R beats per cycle", r_rate);
   tb.report("dirty stream W beats per cycle", w_rate);
+  tb.report("dirty stream replay passes per cycle", replay_rate);
+  tb.report("dirty stream replay passes per cycle woken by the pool", pool_replay_rate);
+  INFO("dirty stream: R %.3f, W %.3f beats per cycle, %.3f replay passes per cycle, %.3f of them woken by the pool, "
+       "%.3f lines written back per cycle",
+       r_rate, w_rate, replay_rate, pool_replay_rate, line_rate);
+
+  // every line frees the one pool entry of its store, and a freed entry wakes at most one waiting store
+  if (pool_replay_rate > line_rate * 1.1 + 0.01)
+    ERROR("dirty stream: %.3f replay passes per cycle woken by the pool, more than the %.3f lines per cycle that free "
+          "an entry",
+          pool_replay_rate, line_rate);
   if (tb.mem.writeback_bursts == 0) ERROR("the dirty stream caused no write-back");
 
   // regression guard at the dirty-stream bound of the design document: one line read and one

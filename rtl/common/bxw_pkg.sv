@@ -145,6 +145,10 @@ package bxw_pkg;
     return LineAddrWidth - $clog2(cfg.Sets);
   endfunction
 
+  function automatic int unsigned pool_count_width(cfg_t cfg);
+    return $clog2(cfg.PoolEntries + 1);
+  endfunction
+
   function automatic int unsigned mshr_id_width(cfg_t cfg);
     return $clog2(cfg.Mshrs);
   endfunction
@@ -275,7 +279,8 @@ package bxw_pkg;
     WaitReadHold = 3'd1,
     WaitEvictJob = 3'd2,
     WaitOrder    = 3'd3,
-    WaitVictim   = 3'd4
+    WaitVictim   = 3'd4,
+    WaitPool     = 3'd5
   } replay_wait_e;
 
   typedef struct packed {

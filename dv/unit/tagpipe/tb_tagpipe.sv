@@ -312,7 +312,7 @@ module tb_tagpipe;
   bit evict_knob;
   bit alloc_knob;
   bit replays_parked;
-  int replay_reasons[4];
+  int replay_reasons[6];
   int ops_left;
   int errors;
   int checks;
@@ -1258,17 +1258,22 @@ module tb_tagpipe;
       bit needed;
       bit order_cause;
       bit mshr_cause;
+      bit pool_cause;
       bit hold_cause;
       bit evict_cause;
       replay_wait_e reason;
       reason = s.replay_op.replay_wait;
       order_cause = line_queued(op) || order_allowed;
       mshr_cause = frame_allowed;
+      pool_cause = 1'b0;
       hold_cause = 1'b0;
       evict_cause = 1'b0;
       if (index >= 0) begin
         mshr_cause |= m_closed[index] || m_count[index] >= Cfg.Targets ||
             (write && !s.pool_ok) || op.req.scope == ScopeSystem;
+        // a store that the mshr would take waits for the pool alone
+        pool_cause = write && !s.pool_ok && !m_closed[index] && m_count[index] < Cfg.Targets &&
+            op.req.scope != ScopeSystem;
       end else if (system_atomic) begin
         mshr_cause |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok || !s.system_ok;
         if (way >= 0) begin
@@ -1282,6 +1287,7 @@ module tb_tagpipe;
       end else begin
         mshr_cause |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok ||
             (write && !s.pool_ok);
+        pool_cause = write && !s.pool_ok;
         if (way >= 0) begin
           mshr_cause |= model[set][way].busy;
         end else begin
@@ -1312,7 +1318,8 @@ module tb_tagpipe;
         WaitReadHold: needed = hold_cause;
         WaitEvictJob: needed = evict_cause;
         WaitVictim:   needed = evict_cause && !(op.src == SrcReplay && op.replay_wait == WaitVictim);
-        default:      needed = mshr_cause;
+        WaitPool:     needed = pool_cause;
+        default:      needed = mshr_cause && !pool_cause;
       endcase
       expect_true(needed || fetch, $sformatf(
                   "%s: replay for %s without that cause", name, reason.name()));
@@ -1893,7 +1900,7 @@ module tb_tagpipe;
     cmd_almost_full <= $urandom_range(7) == 0;
     low_budget <= !calm && $urandom_range(1);
     // only replays that wait for an mshr-side resource hold back new allocations
-    replay_waiting <= replays_waiting_for(WaitMshr);
+    replay_waiting <= replays_waiting_for(WaitMshr) || replays_waiting_for(WaitPool);
     evict_waiting <= replays_waiting_for(WaitEvictJob);
     for (int i = 0; i < replay_entries(Cfg); i++) begin
       replay_entry_valid[i] <= i < replays.size();
@@ -2883,9 +2890,9 @@ module tb_tagpipe;
     $display("tagpipe: %0d replays, %0d failed fills, %0d atomics", replays_seen, fill_errors_seen,
              atomics_seen);
     $display(
-        "tagpipe: replays waiting for an mshr %0d, a read slot %0d, an eviction job %0d, order %0d",
-        replay_reasons[WaitMshr], replay_reasons[WaitReadHold], replay_reasons[WaitEvictJob],
-        replay_reasons[WaitOrder]);
+        "tagpipe: replays waiting for an mshr %0d, a pool entry %0d, a read slot %0d, an eviction job %0d, order %0d",
+        replay_reasons[WaitMshr], replay_reasons[WaitPool], replay_reasons[WaitReadHold],
+        replay_reasons[WaitEvictJob], replay_reasons[WaitOrder]);
     $display("tagpipe: %0d tracked, %0d hinted, %0d sectors dropped, %0d/%0d held reads/writes",
              tracked_seen, hinted_seen, sectors_dropped, held_reads_seen, held_writes_seen);
     $display("tagpipe: %0d store jobs, %0d merges, %0d eviction jobs, %0d eviction merges",

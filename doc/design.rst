@@ -173,7 +173,10 @@ SMs requesting, the limit costs nothing, because the round-robin turn of each
 SM is then at least two cycles.
 
 An operation whose line matches, at T2, an older (sequence number) entry of
-either queue is replayed at T3 too. The arbiter also skips every SM whose head
+either queue is replayed at T3 too. ``bxw_ingress`` makes this compare on the
+line and sequence number that the tag pipeline sends from its T2 register, so
+the queue contents stay inside ``bxw_ingress``. The result is registered at
+T3. The arbiter also skips every SM whose head
 request matches a line in the shared queue, on the low 16 bits of the line.
 Heads are not compared with the hold queue. A head of a held line is issued,
 replayed for order at T3 into the hold queue, and its SM is then skipped, so
@@ -433,24 +436,27 @@ on this stream. Its issue credit is held only from issue to the allocation.
      - 1.00
      - 1.00
    * - Measured by ``make test`` (``review_r9_dirty_stream``, R beats)
-     - 0.945
-     - 0.910
+     - 0.931
+     - 0.892
 
 A pool entry is held 5 cycles for the victim readout, 3 from the read pick to
 AR, 100 in memory, one cycle per beat, and 9 from the last beat to the read of
 the target (close, fill-done pass through T3, target sequencer). That is 117
 cycles plus the beats of a line.
 
-The W figures are 0.948 and 0.910. Both builds stay below the bound because
+The W figures are 0.934 and 0.896. Both builds stay below the bound because
 the pool runs nearly full. The R channel is busy in most cycles, and the
 memory model interleaves the beats of ready bursts, so a burst ends about 10
 (large) and 13 (small) cycles later than on an idle channel, and a pool entry
-is held about 131 and 138 cycles. A freed entry also stays idle for about 4
-cycles until a replayed store takes it, so on average 31 of 32 and 15.7 of 16
-entries are in use. Little's law then gives 31 x 4 / 131 = 0.95 and
-15.7 x 8 / 138 = 0.91. The stores that find the pool empty wait in the replay
-queue (``WaitPool``), and a release of n pool entries lets only the n oldest
-of them re-enter.
+is held about 131 and 138 cycles. The stores that find the pool empty wait in
+the replay queue (``WaitPool``), and a release of n pool entries lets only the
+n oldest of them re-enter. A freed entry stays idle until the store that its
+release woke reaches T3, on average about 6 (large) and 5 (small) cycles, so
+30.5 of 32 and 15.4 of 16 entries are in use. Little's law then gives
+30.5 x 4 / 131 = 0.93 and 15.4 x 8 / 138 = 0.89. When every release let every
+waiting store re-enter, one of them was often already between T0 and T3, an
+entry idled about 4 and 3 cycles, and the stream ran at 0.945 and 0.910, at
+the cost of 0.274 and 0.643 replay passes per cycle (0.263 and 0.114 now).
 
 Without the early return of the issue credit, the 24 (12) credits are the
 limit. None is left in 82% (large) and 92% (small) of the cycles, and the
@@ -459,7 +465,7 @@ gives 0.91 and 0.86.
 
 The test fails when either figure falls below the bound less a margin of
 0.08 in the large build (0.92) and 0.12 in the small one (0.88). The margin
-is the loss to the pool described above (0.05 and 0.09) plus 0.03 for
+is the loss to the pool described above (0.07 and 0.11) plus 0.01 for
 variation between seeds.
 
 Data banks
@@ -527,13 +533,16 @@ The sink uses the same name with ``_i``. The top connects them by name.
    * - tagpipe to ingress
      - ``credit_return`` (count, 6 bits)
      - Issue credits given back. Store and atomic requests take one at issue.
+   * - tagpipe to ingress
+     - ``order_line``, ``order_seq``
+     - Line and sequence number of the operation in T2, from its register.
    * - ingress to tagpipe
-     - ``replay_entry_valid``, ``replay_entry_line``, ``replay_entry_seq``
-       (arrays of ``Cfg.ReplayDepth + Cfg.NumSm``, the shared queue first),
-       ``replay_waiting``, ``evict_waiting``
-     - Contents of both replay queues for the same-line check at T3, and
-       registered flags that they hold a ``WaitMshr`` or ``WaitPool``, or a
-       ``WaitEvictJob`` entry.
+     - ``order_match``, ``replay_waiting``, ``evict_waiting``
+     - ``order_match`` is high when an entry of either replay queue holds
+       the line of ``order_line`` with an older sequence number, compared
+       combinationally and registered at T3 by the tag pipeline. The flags
+       are registered and tell that the queues hold a ``WaitMshr`` or
+       ``WaitPool``, or a ``WaitEvictJob`` entry.
    * - tagpipe to ingress
      - ``init_done``
      - The tag RAM walk after reset is complete. No request is accepted before.

@@ -28,9 +28,9 @@ module bxw_ingress
     input logic [    LineAddrWidth-1:0] fill_end_line_i,
 
     // replay queue contents
-    output logic                     replay_entry_valid_o[replay_entries(Cfg)],
-    output logic [LineAddrWidth-1:0] replay_entry_line_o [replay_entries(Cfg)],
-    output logic [     SeqWidth-1:0] replay_entry_seq_o  [replay_entries(Cfg)],
+    input  logic [LineAddrWidth-1:0] order_line_i,
+    input  logic [     SeqWidth-1:0] order_seq_i,
+    output logic                     order_match_o,
     output logic                     replay_waiting_o,
     output logic                     evict_waiting_o,
 
@@ -351,16 +351,17 @@ module bxw_ingress
       .evict_waiting_o(hold_evicts)
   );
 
-  for (genvar e = 0; e < SharedDepth; e++) begin : gen_shared_entry
-    assign replay_entry_valid_o[e] = shared_valid[e];
-    assign replay_entry_line_o[e]  = shared_line[e];
-    assign replay_entry_seq_o[e]   = shared_seq[e];
-  end
-
-  for (genvar e = 0; e < HoldDepth; e++) begin : gen_hold_entry
-    assign replay_entry_valid_o[SharedDepth+e] = hold_valid[e];
-    assign replay_entry_line_o[SharedDepth+e]  = hold_line[e];
-    assign replay_entry_seq_o[SharedDepth+e]   = hold_seq[e];
+  // older entries of the line of the op in T2, which the tag pipeline sends back for order
+  always_comb begin
+    order_match_o = 1'b0;
+    for (int unsigned e = 0; e < SharedDepth; e++) begin
+      order_match_o = order_match_o || (shared_valid[e] && shared_line[e] == order_line_i &&
+                                        seq_older(shared_seq[e], order_seq_i));
+    end
+    for (int unsigned e = 0; e < HoldDepth; e++) begin
+      order_match_o = order_match_o || (hold_valid[e] && hold_line[e] == order_line_i &&
+                                        seq_older(hold_seq[e], order_seq_i));
+    end
   end
 
   assign replay_waiting_o = shared_waiting || hold_waiting;

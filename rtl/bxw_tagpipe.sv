@@ -39,9 +39,9 @@ module bxw_tagpipe
     output logic                        fill_end_o,
     output logic                        fill_error_o,
     output logic [   LineAddrWidth-1:0] fill_end_line_o,
-    input  logic                        replay_entry_valid_i[replay_entries(Cfg)],
-    input  logic [   LineAddrWidth-1:0] replay_entry_line_i [replay_entries(Cfg)],
-    input  logic [        SeqWidth-1:0] replay_entry_seq_i  [replay_entries(Cfg)],
+    output logic [   LineAddrWidth-1:0] order_line_o,
+    output logic [        SeqWidth-1:0] order_seq_o,
+    input  logic                        order_match_i,
     input  logic                        replay_waiting_i,
     input  logic                        evict_waiting_i,
     output logic                        init_done_o,
@@ -127,7 +127,6 @@ module bxw_tagpipe
 
   localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned WayWidth = way_width(Cfg);
-  localparam int unsigned ReplayQueueSize = replay_entries(Cfg);
   localparam int unsigned RrpvWidth = 2;
 
   typedef struct packed {
@@ -145,12 +144,6 @@ module bxw_tagpipe
   typedef way_t [Cfg.Ways-1:0] set_word_t;
 
   localparam int unsigned WordWidth = $bits(set_word_t);
-
-  function automatic logic seq_older(logic [SeqWidth-1:0] first, logic [SeqWidth-1:0] second);
-    logic [SeqWidth-1:0] distance;
-    distance = first - second;
-    return distance[SeqWidth-1];
-  endfunction
 
   function automatic logic [MaxFrameWidth-1:0] frame_of(logic [SetWidth-1:0] set,
                                                         logic [WayWidth-1:0] way);
@@ -210,7 +203,6 @@ module bxw_tagpipe
   logic      [       TagWidth-1:0]                t2_victim_tag;
   logic      [       TagWidth-1:0]                t2_ahead_tag;
   logic      [  LineAddrWidth-1:0]                t2_victim_line;
-  logic      [ReplayQueueSize-1:0]                t2_replay_matches;
   logic                                           t2_same_set_ahead;
   logic                                           t2_same_line_ahead;
   logic                                           t2_ahead_line_is_victim;
@@ -480,14 +472,9 @@ module bxw_tagpipe
   assign t2_victim_tag  = t2_word[t2_victim_way].tag;
   assign t2_victim_line = line_from_tag(Cfg, LineAddrWidth'(t2_victim_tag), t2_op_q.set);
 
-  // T2 order checks against the replay queue and the op ahead
-  always_comb begin
-    for (int i = 0; i < ReplayQueueSize; i++) begin
-      t2_replay_matches[i] = replay_entry_valid_i[i] &&
-                             replay_entry_line_i[i] == t2_op_q.line &&
-                             seq_older(replay_entry_seq_i[i], t2_op_q.seq);
-    end
-  end
+  // T2 order checks against the replay queues, which bxw_ingress compares, and the op ahead
+  assign order_line_o = t2_op_q.line;
+  assign order_seq_o = t2_op_q.seq;
 
   assign t2_same_set_ahead = t3_valid_q && t3_op_q.set == t2_op_q.set;
   assign t2_same_line_ahead = t3_valid_q && t3_op_q.line == t2_op_q.line;
@@ -547,7 +534,7 @@ module bxw_tagpipe
       t3_job_cam_index_q <= job_cam_index_i;
       t3_victim_cam_hit_q <= victim_cam_hit_i;
       t3_victim_cam_index_q <= victim_cam_index_i;
-      t3_replay_match_q <= |t2_replay_matches;
+      t3_replay_match_q <= order_match_i;
       t3_younger_than_ahead_q <= t2_younger_than_ahead;
       t3_older_behind_q <= t2_older_behind;
     end

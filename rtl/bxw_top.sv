@@ -97,7 +97,6 @@ module bxw_top
   localparam int unsigned RspSources = 3;
   localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs);
   localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps);
-  localparam int unsigned ReplayQueueSize = replay_entries(Cfg);
   localparam int unsigned LineTagWidth = line_tag_width(Cfg);
 
   logic                                 rst_n;
@@ -110,9 +109,9 @@ module bxw_top
   op_t                                  replay_op;
   logic                                 retire;
   logic         [CreditReturnWidth-1:0] credit_return;
-  logic                                 replay_entry_valid    [ReplayQueueSize];
-  logic         [    LineAddrWidth-1:0] replay_entry_line     [ReplayQueueSize];
-  logic         [         SeqWidth-1:0] replay_entry_seq      [ReplayQueueSize];
+  logic         [    LineAddrWidth-1:0] order_line;
+  logic         [         SeqWidth-1:0] order_seq;
+  logic                                 order_match;
   logic                                 replay_waiting;
   logic                                 evict_waiting;
   logic                                 init_done;
@@ -334,9 +333,9 @@ module bxw_top
       .fill_end_i          (fill_end),
       .fill_error_i        (fill_error),
       .fill_end_line_i     (fill_end_line),
-      .replay_entry_valid_o(replay_entry_valid),
-      .replay_entry_line_o (replay_entry_line),
-      .replay_entry_seq_o  (replay_entry_seq),
+      .order_line_i        (order_line),
+      .order_seq_i         (order_seq),
+      .order_match_o       (order_match),
       .replay_waiting_o    (replay_waiting),
       .evict_waiting_o     (evict_waiting),
       .init_done_i         (init_done),
@@ -367,9 +366,9 @@ module bxw_top
       .fill_end_o           (fill_end),
       .fill_error_o         (fill_error),
       .fill_end_line_o      (fill_end_line),
-      .replay_entry_valid_i (replay_entry_valid),
-      .replay_entry_line_i  (replay_entry_line),
-      .replay_entry_seq_i   (replay_entry_seq),
+      .order_line_o         (order_line),
+      .order_seq_o          (order_seq),
+      .order_match_i        (order_match),
       .replay_waiting_i     (replay_waiting),
       .evict_waiting_i      (evict_waiting),
       .init_done_o          (tagpipe_init_done),

@@ -21,7 +21,7 @@ bind bxw_top bxw_cover_points #(
     .job_done_index_i     (job_done_index),
     .append_valid_i       (append_valid),
     .append_i             (append),
-    .replay_entry_valid_i (replay_entry_valid),
+    .replay_entry_valid_i (u_ingress.shared_valid),
     .events_i             (events),
     .error_status_i       (u_mem.u_regs.wb_error_q || u_mem.u_regs.fill_error_q),
     .held_used_i          (u_binv.u_held.used_q != '0),

@@ -29,7 +29,7 @@ module bxw_cover_points
     input logic [JobIdWidth-1:0] job_done_index_i,
     input logic         append_valid_i,
     input mshr_append_t append_i,
-    input logic         replay_entry_valid_i[replay_entries(Cfg)],
+    input logic         replay_entry_valid_i[Cfg.ReplayDepth],
     input events_t      events_i,
     input logic         error_status_i,
     input logic         held_used_i,

@@ -453,6 +453,13 @@ package bxw_pkg;
     logic                 fill_error;
   } events_t;
 
+  // order of two issue sequence numbers, which wrap
+  function automatic logic seq_older(logic [SeqWidth-1:0] first, logic [SeqWidth-1:0] second);
+    logic [SeqWidth-1:0] distance;
+    distance = first - second;
+    return distance[SeqWidth-1];
+  endfunction
+
   // set hash
   function automatic logic [MaxSetIdWidth-1:0] set_hash(cfg_t cfg, logic [LineAddrWidth-1:0] line);
     logic [MaxSetIdWidth-1:0] folded;

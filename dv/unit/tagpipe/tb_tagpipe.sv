@@ -47,6 +47,9 @@ module tb_tagpipe;
   logic replay_entry_valid[replay_entries(Cfg)];
   logic [LineAddrWidth-1:0] replay_entry_line[replay_entries(Cfg)];
   logic [SeqWidth-1:0] replay_entry_seq[replay_entries(Cfg)];
+  logic [LineAddrWidth-1:0] order_line;
+  logic [SeqWidth-1:0] order_seq;
+  logic order_match;
   logic replay_waiting;
   logic evict_waiting;
   logic init_done;
@@ -134,9 +137,9 @@ module tb_tagpipe;
       .fill_end_o           (fill_end),
       .fill_error_o         (fill_error),
       .fill_end_line_o      (fill_end_line),
-      .replay_entry_valid_i (replay_entry_valid),
-      .replay_entry_line_i  (replay_entry_line),
-      .replay_entry_seq_i   (replay_entry_seq),
+      .order_line_o         (order_line),
+      .order_seq_o          (order_seq),
+      .order_match_i        (order_match),
       .replay_waiting_i     (replay_waiting),
       .evict_waiting_i      (evict_waiting),
       .init_done_o          (init_done),
@@ -445,6 +448,15 @@ module tb_tagpipe;
     distance = first - second;
     return distance[SeqWidth-1];
   endfunction
+
+  // the ingress compare of the op in T2 against the modelled replay queues
+  always_comb begin
+    order_match = 1'b0;
+    for (int i = 0; i < replay_entries(Cfg); i++) begin
+      order_match |= replay_entry_valid[i] && replay_entry_line[i] == order_line &&
+          older(replay_entry_seq[i], order_seq);
+    end
+  end
 
   function automatic logic [Cfg.NumSm-1:0] sm_bit(logic [SmIdWidth-1:0] sm);
     return Cfg.NumSm'(1) << sm;

@@ -278,7 +278,8 @@ module bxw_ingress
   always_comb begin
     flight_push = '0;
     flight_push.from_hold = take_replay && !shared_head_valid;
-    flight_push.pool_wake = take_replay && shared_head_valid && shared_head_op.replay_wait == WaitPool;
+    flight_push.pool_wake = take_replay && shared_head_valid &&
+        shared_head_op.replay_wait == WaitPool;
     flight_push.sm        = take_replay ? replay_head_op.req.sm[SmIndexWidth-1:0] :
         new_req.sm[SmIndexWidth-1:0];
   end
@@ -359,8 +360,8 @@ module bxw_ingress
                                         seq_older(shared_seq[e], order_seq_i));
     end
     for (int unsigned e = 0; e < HoldDepth; e++) begin
-      order_match_o = order_match_o || (hold_valid[e] && hold_line[e] == order_line_i &&
-                                        seq_older(hold_seq[e], order_seq_i));
+      order_match_o = order_match_o ||
+          (hold_valid[e] && hold_line[e] == order_line_i && seq_older(hold_seq[e], order_seq_i));
     end
   end
 

@@ -16,9 +16,9 @@ module bxw_ingress_replay
     input op_t  push_op_i,
 
     // release events from the mshr unit
-    input logic                               unblock_i,
+    input logic                             unblock_i,
     input logic [pool_count_width(Cfg)-1:0] pool_release_i,
-    input logic                               pool_return_i,
+    input logic                             pool_return_i,
 
     // end of a fill of a line
     input logic                     fill_end_i,
@@ -136,7 +136,8 @@ module bxw_ingress_replay
         pool_window_q <= pool_window_q - 1'b1;
       end
       if (pool_release_i != '0 || pool_return_i || pool_window_q > WindowWidth'(1)) begin
-        pool_credit_q <= (32'(wakes_kept) > Cfg.PoolEntries) ? WakeWidth'(Cfg.PoolEntries) : wakes_kept;
+        pool_credit_q <= (32'(wakes_kept) > Cfg.PoolEntries) ? WakeWidth'(Cfg.PoolEntries) :
+            wakes_kept;
       end else begin
         pool_credit_q <= '0;
       end
@@ -215,7 +216,8 @@ module bxw_ingress_replay
     end
   end
 
-  // a pool wake offers the head in its own cycle, because a freed pool entry idles until a store takes it
+  // A pool wake offers the head in its own cycle, because the freed pool entry idles until a
+  // store takes it.
   assign head_valid_o    = valid_q[head_q] && (released_q[head_q] || pool_woken[head_q]);
   assign head_op_o       = storage[head_q];
   assign count_o         = count_q;

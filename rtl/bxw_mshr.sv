@@ -58,8 +58,8 @@ module bxw_mshr
 
     // operations into t1
     output logic inject_valid_o,
-    output op_t  inject_op_o,
-    input  logic inject_ready_i,
+    output op_t inject_op_o,
+    input logic inject_ready_i,
     output logic unblock_o,
     output logic [pool_count_width(Cfg)-1:0] pool_released_o,
 

@@ -99,212 +99,212 @@ module bxw_top
   localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps);
   localparam int unsigned LineTagWidth = line_tag_width(Cfg);
 
-  logic                                 rst_n;
+  logic                                     rst_n;
 
   // ingress to tag pipeline
-  logic                                 issue_valid;
-  logic                                 issue_ready;
-  op_t                                  issue_op;
-  logic                                 replay_valid;
-  op_t                                  replay_op;
-  logic                                 retire;
-  logic         [CreditReturnWidth-1:0] credit_return;
-  logic         [    LineAddrWidth-1:0] order_line;
-  logic         [         SeqWidth-1:0] order_seq;
-  logic                                 order_match;
-  logic                                 replay_waiting;
-  logic                                 evict_waiting;
-  logic                                 init_done;
+  logic                                     issue_valid;
+  logic                                     issue_ready;
+  op_t                                      issue_op;
+  logic                                     replay_valid;
+  op_t                                      replay_op;
+  logic                                     retire;
+  logic         [    CreditReturnWidth-1:0] credit_return;
+  logic         [        LineAddrWidth-1:0] order_line;
+  logic         [             SeqWidth-1:0] order_seq;
+  logic                                     order_match;
+  logic                                     replay_waiting;
+  logic                                     evict_waiting;
+  logic                                     init_done;
 
   // tag pipeline and mshr
-  logic                                 inject_valid;
-  logic                                 inject_ready;
-  op_t                                  inject_op;
-  logic                                 unblock;
-  logic                                 tagpipe_unblock;
-  logic                                 fill_end;
-  logic                                 fill_error;
-  logic         [    LineAddrWidth-1:0] fill_end_line;
-  logic                                 mshr_unblock;
+  logic                                     inject_valid;
+  logic                                     inject_ready;
+  op_t                                      inject_op;
+  logic                                     unblock;
+  logic                                     tagpipe_unblock;
+  logic                                     fill_end;
+  logic                                     fill_error;
+  logic         [        LineAddrWidth-1:0] fill_end_line;
+  logic                                     mshr_unblock;
   logic         [pool_count_width(Cfg)-1:0] pool_released;
-  logic         [    LineAddrWidth-1:0] cam_line;
-  logic                                 cam_hit;
-  logic         [      MshrIdWidth-1:0] cam_index;
-  logic         [      MshrIdWidth-1:0] status_index;
-  mshr_status_t                         status;
-  logic                                 alloc_ok;
-  logic         [      MshrIdWidth-1:0] alloc_index;
-  logic                                 pool_ok;
-  logic         [      PoolIdWidth-1:0] pool_index;
-  logic                                 wb_ok;
-  logic         [        WbIdWidth-1:0] wb_index;
-  logic                                 tracker_ok;
-  logic         [   TrackerIdWidth-1:0] tracker_index;
-  logic                                 alloc_valid;
-  mshr_alloc_t                          alloc;
-  logic                                 append_valid;
-  mshr_append_t                         append;
-  logic                                 filldone_valid;
-  logic         [      MshrIdWidth-1:0] filldone_index;
-  logic                                 free_valid;
-  logic         [      MshrIdWidth-1:0] free_index;
-  logic                                 tracker_cam_hit;
-  logic                                 tagpipe_init_done;
-  logic                                 share_init_done;
-  logic         [CreditReturnWidth-1:0] tagpipe_credit_return;
+  logic         [        LineAddrWidth-1:0] cam_line;
+  logic                                     cam_hit;
+  logic         [          MshrIdWidth-1:0] cam_index;
+  logic         [          MshrIdWidth-1:0] status_index;
+  mshr_status_t                             status;
+  logic                                     alloc_ok;
+  logic         [          MshrIdWidth-1:0] alloc_index;
+  logic                                     pool_ok;
+  logic         [          PoolIdWidth-1:0] pool_index;
+  logic                                     wb_ok;
+  logic         [            WbIdWidth-1:0] wb_index;
+  logic                                     tracker_ok;
+  logic         [       TrackerIdWidth-1:0] tracker_index;
+  logic                                     alloc_valid;
+  mshr_alloc_t                              alloc;
+  logic                                     append_valid;
+  mshr_append_t                             append;
+  logic                                     filldone_valid;
+  logic         [          MshrIdWidth-1:0] filldone_index;
+  logic                                     free_valid;
+  logic         [          MshrIdWidth-1:0] free_index;
+  logic                                     tracker_cam_hit;
+  logic                                     tagpipe_init_done;
+  logic                                     share_init_done;
+  logic         [    CreditReturnWidth-1:0] tagpipe_credit_return;
 
   // back-invalidation
-  logic         [    LineAddrWidth-1:0] job_cam_line;
-  logic                                 job_cam_hit;
+  logic         [        LineAddrWidth-1:0] job_cam_line;
+  logic                                     job_cam_hit;
   // the back-invalidation unit offers indices at the package width
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [       JobIdWidth-1:0] job_cam_index;
+  logic         [           JobIdWidth-1:0] job_cam_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    MaxSetIdWidth-1:0] victim_cam_set;
-  logic         [     LineTagWidth-1:0] victim_cam_tag;
-  logic                                 victim_cam_hit;
+  logic         [        MaxSetIdWidth-1:0] victim_cam_set;
+  logic         [         LineTagWidth-1:0] victim_cam_tag;
+  logic                                     victim_cam_hit;
   // the back-invalidation unit offers indices at the package width
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [       JobIdWidth-1:0] victim_cam_index;
+  logic         [           JobIdWidth-1:0] victim_cam_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    JobIndexWidth-1:0] job_status_index;
-  job_status_t                          job_status;
-  logic         [    JobIndexWidth-1:0] victim_status_index;
-  job_status_t                          victim_status;
-  logic                                 job_ok;
+  logic         [        JobIndexWidth-1:0] job_status_index;
+  job_status_t                              job_status;
+  logic         [        JobIndexWidth-1:0] victim_status_index;
+  job_status_t                              victim_status;
+  logic                                     job_ok;
   // the back-invalidation unit offers indices at the package width
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [       JobIdWidth-1:0] job_index;
+  logic         [           JobIdWidth-1:0] job_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 evict_job_ok;
+  logic                                     evict_job_ok;
   // the back-invalidation unit offers indices at the package width
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [   MaxHeldIdWidth-1:0] held_index;
+  logic         [       MaxHeldIdWidth-1:0] held_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 read_hold_ok;
-  logic                                 target_hold_ok;
-  logic                                 job_valid;
-  job_cmd_t                             job_cmd;
-  logic                                 jobdone_valid;
-  op_t                                  jobdone_op;
-  logic                                 jobdone_ready;
-  logic                                 job_done_valid;
-  logic         [       JobIdWidth-1:0] job_done_index;
-  logic                                 held_valid;
-  logic         [   MaxHeldIdWidth-1:0] held_write_index;
-  logic         [        SmIdWidth-1:0] held_sm;
-  rsp_t                                 held_rsp;
-  logic                                 binv_credit_return;
-  logic                                 binv_unblock;
-  logic                                 low_budget;
-  logic         [          SmIdWidth:0] back_inv_count;
+  logic                                     read_hold_ok;
+  logic                                     target_hold_ok;
+  logic                                     job_valid;
+  job_cmd_t                                 job_cmd;
+  logic                                     jobdone_valid;
+  op_t                                      jobdone_op;
+  logic                                     jobdone_ready;
+  logic                                     job_done_valid;
+  logic         [           JobIdWidth-1:0] job_done_index;
+  logic                                     held_valid;
+  logic         [       MaxHeldIdWidth-1:0] held_write_index;
+  logic         [            SmIdWidth-1:0] held_sm;
+  rsp_t                                     held_rsp;
+  logic                                     binv_credit_return;
+  logic                                     binv_unblock;
+  logic                                     low_budget;
+  logic         [              SmIdWidth:0] back_inv_count;
 
   // region monitor and victim filters
-  logic                                 share_lookup_valid;
-  logic         [    LineAddrWidth-1:0] share_lookup_line;
-  logic                                 share_t2_move;
-  logic                                 share_advance;
-  line_mode_e                           share_mode;
-  logic                                 share_update_valid;
-  logic         [        SmIdWidth-1:0] share_update_sm;
-  logic                                 mark_valid;
-  logic         [    LineAddrWidth-1:0] mark_line;
-  logic         [    LineAddrWidth-1:0] check_line;
-  logic         [       EpochWidth-1:0] check_epoch;
-  logic                                 check_drop;
+  logic                                     share_lookup_valid;
+  logic         [        LineAddrWidth-1:0] share_lookup_line;
+  logic                                     share_t2_move;
+  logic                                     share_advance;
+  line_mode_e                               share_mode;
+  logic                                     share_update_valid;
+  logic         [            SmIdWidth-1:0] share_update_sm;
+  logic                                     mark_valid;
+  logic         [        LineAddrWidth-1:0] mark_line;
+  logic         [        LineAddrWidth-1:0] check_line;
+  logic         [           EpochWidth-1:0] check_epoch;
+  logic                                     check_drop;
 
   // data banks
-  logic                                 cmd_valid;
-  data_cmd_t                            cmd;
-  logic                                 cmd_almost_full;
-  logic                                 fill_valid;
-  fill_write_t                          fill;
-  logic                                 fill_ready;
-  logic                                 wb_write_valid;
-  wb_write_t                            wb_write;
-  logic                                 wb_write_ready;
-  logic                                 readout_done_valid;
-  logic                                 cmd_busy;
-  logic                                 drain_start;
-  logic                                 drain_done;
-  logic         [     MaxWbIdWidth-1:0] readout_done_wb;
+  logic                                     cmd_valid;
+  data_cmd_t                                cmd;
+  logic                                     cmd_almost_full;
+  logic                                     fill_valid;
+  fill_write_t                              fill;
+  logic                                     fill_ready;
+  logic                                     wb_write_valid;
+  wb_write_t                                wb_write;
+  logic                                     wb_write_ready;
+  logic                                     readout_done_valid;
+  logic                                     cmd_busy;
+  logic                                     drain_start;
+  logic                                     drain_done;
+  logic         [         MaxWbIdWidth-1:0] readout_done_wb;
 
   // responses
-  logic                                 rsp_source_valid      [     RspSources];
-  logic                                 rsp_source_ready      [     RspSources];
-  logic         [        SmIdWidth-1:0] rsp_source_sm         [     RspSources];
-  rsp_t                                 rsp_source            [     RspSources];
+  logic                                     rsp_source_valid      [   RspSources];
+  logic                                     rsp_source_ready      [   RspSources];
+  logic         [            SmIdWidth-1:0] rsp_source_sm         [   RspSources];
+  rsp_t                                     rsp_source            [   RspSources];
 
   // memory side
-  logic                                 ar_valid;
-  logic                                 ar_ready;
-  logic         [       AxiIdWidth-1:0] ar_id;
-  logic         [    LineAddrWidth-1:0] ar_line;
-  logic                                 r_valid;
-  logic                                 r_ready;
-  logic         [       AxiIdWidth-1:0] r_id;
-  logic         [     AxiDataWidth-1:0] r_data;
-  logic         [                  1:0] r_resp;
-  logic                                 r_last;
-  logic                                 aw_valid;
-  logic                                 aw_ready;
-  logic         [       AxiIdWidth-1:0] aw_id;
-  logic         [    LineAddrWidth-1:0] aw_line;
-  logic                                 w_valid;
-  logic                                 w_ready;
-  logic         [     AxiDataWidth-1:0] w_data;
-  logic         [     AxiStrbWidth-1:0] w_strb;
-  logic                                 w_last;
-  logic                                 b_valid;
-  logic         [       AxiIdWidth-1:0] b_id;
-  logic         [                  1:0] b_resp;
+  logic                                     ar_valid;
+  logic                                     ar_ready;
+  logic         [           AxiIdWidth-1:0] ar_id;
+  logic         [        LineAddrWidth-1:0] ar_line;
+  logic                                     r_valid;
+  logic                                     r_ready;
+  logic         [           AxiIdWidth-1:0] r_id;
+  logic         [         AxiDataWidth-1:0] r_data;
+  logic         [                      1:0] r_resp;
+  logic                                     r_last;
+  logic                                     aw_valid;
+  logic                                     aw_ready;
+  logic         [           AxiIdWidth-1:0] aw_id;
+  logic         [        LineAddrWidth-1:0] aw_line;
+  logic                                     w_valid;
+  logic                                     w_ready;
+  logic         [         AxiDataWidth-1:0] w_data;
+  logic         [         AxiStrbWidth-1:0] w_strb;
+  logic                                     w_last;
+  logic                                     b_valid;
+  logic         [           AxiIdWidth-1:0] b_id;
+  logic         [                      1:0] b_resp;
 
   // events and settings
-  events_t                              tagpipe_events;
-  events_t                              mshr_events;
-  events_t                              binv_events;
-  events_t                              events;
-  logic         [    LineAddrWidth-1:0] error_line;
+  events_t                                  tagpipe_events;
+  events_t                                  mshr_events;
+  events_t                                  binv_events;
+  events_t                                  events;
+  logic         [        LineAddrWidth-1:0] error_line;
 
   // system scope
-  logic                                 system_ok;
-  logic                                 through_valid;
-  through_t                             through;
-  logic                                 aw_sector;
-  logic         [   SectorIdxWidth-1:0] aw_sector_index;
-  logic                                 amo_valid;
-  logic                                 amo_ready;
-  logic         [      MshrIdWidth-1:0] amo_id;
-  logic         [        AddrWidth-1:0] amo_addr;
-  amo_op_e                              amo_op;
-  amo_size_e                            amo_size;
-  logic         [  AmoOperandWidth-1:0] amo_operand;
-  logic         [  AmoOperandWidth-1:0] amo_compare;
-  logic                                 amo_done_valid;
-  logic         [      MshrIdWidth-1:0] amo_done_id;
-  logic         [  AmoOperandWidth-1:0] amo_done_data;
-  logic                                 amo_done_error;
-  logic                                 data_held_valid;
-  logic         [   MaxHeldIdWidth-1:0] data_held_index;
-  logic         [        SmIdWidth-1:0] data_held_sm;
-  rsp_t                                 data_held_rsp;
-  logic                                 mshr_held_valid;
-  logic                                 mshr_held_ready;
-  logic         [   MaxHeldIdWidth-1:0] mshr_held_index;
-  logic         [        SmIdWidth-1:0] mshr_held_sm;
-  rsp_t                                 mshr_held_rsp;
+  logic                                     system_ok;
+  logic                                     through_valid;
+  through_t                                 through;
+  logic                                     aw_sector;
+  logic         [       SectorIdxWidth-1:0] aw_sector_index;
+  logic                                     amo_valid;
+  logic                                     amo_ready;
+  logic         [          MshrIdWidth-1:0] amo_id;
+  logic         [            AddrWidth-1:0] amo_addr;
+  amo_op_e                                  amo_op;
+  amo_size_e                                amo_size;
+  logic         [      AmoOperandWidth-1:0] amo_operand;
+  logic         [      AmoOperandWidth-1:0] amo_compare;
+  logic                                     amo_done_valid;
+  logic         [          MshrIdWidth-1:0] amo_done_id;
+  logic         [      AmoOperandWidth-1:0] amo_done_data;
+  logic                                     amo_done_error;
+  logic                                     data_held_valid;
+  logic         [       MaxHeldIdWidth-1:0] data_held_index;
+  logic         [            SmIdWidth-1:0] data_held_sm;
+  rsp_t                                     data_held_rsp;
+  logic                                     mshr_held_valid;
+  logic                                     mshr_held_ready;
+  logic         [       MaxHeldIdWidth-1:0] mshr_held_index;
+  logic         [            SmIdWidth-1:0] mshr_held_sm;
+  rsp_t                                     mshr_held_rsp;
 
-  logic         [                  1:0] policy;
-  logic         [                  5:0] threshold;
-  logic         [                 31:0] epoch_length;
-  logic         [                 15:0] budget;
-  logic         [                 15:0] window;
-  logic         [                 15:0] low_mark;
-  logic                                 forced_enable         [  ForcedWindows];
-  line_mode_e                           forced_mode           [  ForcedWindows];
-  logic         [  RegionAddrWidth-1:0] forced_base           [  ForcedWindows];
-  logic         [                  5:0] forced_size           [  ForcedWindows];
-  logic                                 epoch_advance;
+  logic         [                      1:0] policy;
+  logic         [                      5:0] threshold;
+  logic         [                     31:0] epoch_length;
+  logic         [                     15:0] budget;
+  logic         [                     15:0] window;
+  logic         [                     15:0] low_mark;
+  logic                                     forced_enable         [ForcedWindows];
+  line_mode_e                               forced_mode           [ForcedWindows];
+  logic         [      RegionAddrWidth-1:0] forced_base           [ForcedWindows];
+  logic         [                      5:0] forced_size           [ForcedWindows];
+  logic                                     epoch_advance;
 
   // reset release
   bxw_reset_sync u_reset_sync (
@@ -318,30 +318,30 @@ module bxw_top
       .Cfg  (Cfg),
       .req_t(req_t)
   ) u_ingress (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .req_valid_i         (req_valid_i),
-      .req_ready_o         (req_ready_o),
-      .req_i               (req_i),
-      .issue_valid_o       (issue_valid),
-      .issue_op_o          (issue_op),
-      .issue_ready_i       (issue_ready),
-      .replay_valid_i      (replay_valid),
-      .replay_op_i         (replay_op),
-      .retire_i            (retire),
-      .credit_return_i     (credit_return),
-      .fill_end_i          (fill_end),
-      .fill_error_i        (fill_error),
-      .fill_end_line_i     (fill_end_line),
-      .order_line_i        (order_line),
-      .order_seq_i         (order_seq),
-      .order_match_o       (order_match),
-      .replay_waiting_o    (replay_waiting),
-      .evict_waiting_o     (evict_waiting),
-      .init_done_i         (init_done),
-      .unblock_i           (unblock),
-      .pool_release_i      (pool_released),
-      .hold_release_i      (binv_unblock)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .req_valid_i     (req_valid_i),
+      .req_ready_o     (req_ready_o),
+      .req_i           (req_i),
+      .issue_valid_o   (issue_valid),
+      .issue_op_o      (issue_op),
+      .issue_ready_i   (issue_ready),
+      .replay_valid_i  (replay_valid),
+      .replay_op_i     (replay_op),
+      .retire_i        (retire),
+      .credit_return_i (credit_return),
+      .fill_end_i      (fill_end),
+      .fill_error_i    (fill_error),
+      .fill_end_line_i (fill_end_line),
+      .order_line_i    (order_line),
+      .order_seq_i     (order_seq),
+      .order_match_o   (order_match),
+      .replay_waiting_o(replay_waiting),
+      .evict_waiting_o (evict_waiting),
+      .init_done_i     (init_done),
+      .unblock_i       (unblock),
+      .pool_release_i  (pool_released),
+      .hold_release_i  (binv_unblock)
   );
 
   // tag pipeline

@@ -328,8 +328,9 @@ What the model leaves out
   the thresholds above. The issue limit counts the requests in T2 and T3,
   the one replayed on that edge and the one entering T0.
 * The hold queue is not modelled. Every replay waits in the one queue, in
-  order with the others, and leaves at any unblock, so the hold queue, its
-  overflow into the shared queue and ``hold_release`` are not checked.
+  order with the others, and leaves at any unblock, so the hold queue, the
+  limit of live requests per SM, ``hold_release`` and the release of
+  ``WaitPool`` entries by count are not checked.
 * An unblock makes the waiting entries ready at the edge of the event that
   causes it.
 * Sending and acknowledging an invalidation are one step, so credits,

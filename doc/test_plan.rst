@@ -815,9 +815,13 @@ model written in the bench.
      - What it checks
    * - ``unit_tagpipe``
      - Outcomes at T3, forwarding, replays, tracking, jobs, holds, victim
-       fills and exclusive reads against stand-ins of the other units. The
-       stand-in of the ingress marks its waiting system-scope stores at a
-       failed fill, and each must then be answered with ``StatusBusError``
+       fills and exclusive reads against stand-ins of the other units. Every
+       replay must carry a cause that the bench's model finds, and
+       ``WaitPool`` exactly when a store lacks only the pool or allocates
+       without it. The stand-in of the ingress compares the operation in T2
+       with its replay queues, and it marks its waiting system-scope stores
+       at a failed fill, each of which must then be answered with
+       ``StatusBusError``
    * - ``unit_mshr``
      - Allocation, appends, fill sequencing, job waits, the tracker lookup,
        target gating, drains and write-backs

@@ -1125,27 +1125,28 @@ every test passed except the known issues, whose runs give no data.
      - Small
    * - Lines
      - at least 90%
-     - 99.9% (1,375 of 1,377)
-     - 99.9% (1,375 of 1,377)
+     - 100.0% (1,403 of 1,403)
+     - 100.0% (1,403 of 1,403)
    * - Branches
      - at least 90%
-     - 99.2% (1,128 of 1,137)
-     - 99.3% (1,131 of 1,139)
+     - 99.1% (1,151 of 1,161)
+     - 99.2% (1,154 of 1,163)
    * - Cover points reached
      - every point, or listed
      - 34 of 36
      - 35 of 36
 
-The two lines still missed are in functions of ``bxw_pkg``. The missed
-branches are one or two arms each in
-``bxw_data``, ``bxw_ingress_replay``, ``bxw_mem_atomic``,
-``bxw_mshr_system``, ``bxw_mshr_targets``, ``bxw_mshr_wb_buffer``,
-``bxw_tagpipe_decide`` and ``bxw_fifo``, and the report lists them with
-``DV_COVER_ARGS=--missed N``. ``cp_evict_sm_out_of_credits`` is reached in
+The missed branches are one or two arms each in ``bxw_data``,
+``bxw_ingress`` (the small build, whose one group never moves the credit
+ranks), ``bxw_ingress_replay`` (the pointer wrap, which the hold queue of 32
+and 128 entries never reaches, and the limit of kept pool wakes),
+``bxw_mem_atomic``, ``bxw_mshr_system``, ``bxw_mshr_targets``,
+``bxw_mshr_wb_buffer``, ``bxw_tagpipe_decide`` and ``bxw_fifo``, and the
+report lists them with ``DV_COVER_ARGS=--missed N``. ``cp_evict_sm_out_of_credits`` is reached in
 the small build only. ``cp_job_done_line_live`` is reached in neither build
 since the job command into the job table was registered one cycle later, and
-is listed in the README known issues. Over both builds, 416 points of
-assertion code, 74 of elaboration-only functions and 14 of a Verilator fault
+is listed in the README known issues. Over both builds, 428 points of
+assertion code, 80 of elaboration-only functions and 14 of a Verilator fault
 are excluded.
 
 Limits

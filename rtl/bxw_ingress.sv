@@ -194,11 +194,12 @@ module bxw_ingress
 
   // operations in flight, oldest first
   flight_t flight_push;
+  flight_t flight_data;
   flight_t flight_head;
+  logic flight_empty;
   // occupancy is kept by in_flight_q
   // verilator lint_off UNUSEDSIGNAL
   logic flight_full;
-  logic flight_empty;
   logic [ReplayCountWidth-1:0] flight_count;
   logic flight_almost_full;
   // verilator lint_on UNUSEDSIGNAL
@@ -294,11 +295,15 @@ module bxw_ingress
       .data_i       (flight_push),
       .full_o       (flight_full),
       .pop_i        (retire_i),
-      .data_o       (flight_head),
+      .data_o       (flight_data),
       .empty_o      (flight_empty),
       .count_o      (flight_count),
       .almost_full_o(flight_almost_full)
   );
+
+  // The record of an empty fifo has never been written. It is masked, so that no count of an sm
+  // follows unwritten bits, which synthesis would carry as unknown from power-up.
+  assign flight_head = flight_empty ? '0 : flight_data;
 
   bxw_ingress_replay #(
       .Cfg           (Cfg),

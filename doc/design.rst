@@ -118,24 +118,34 @@ is always a free one.
 Replay queue
 ------------
 
-``bxw_ingress`` holds two replay queues, the shared queue of ``Cfg.ReplayDepth``
-entries and the hold queue of ``Cfg.NumSm`` entries. A replayed operation waits
-in the hold queue when it waits for an invalidation job (``WaitReadHold`` or
-``WaitEvictJob``), or for order behind a hold queue entry of its line, and the
-hold queue has room. Every other replay, and one that finds the hold queue
-full, waits in the shared queue. An entry of the shared queue waits until an
-unblock pulse (an MSHR, pool entry, write-back entry or tracker entry freed)
-or was written within four cycles of one. An entry of the hold queue waits in
-the same way for ``hold_release``, which ``bxw_binv`` pulses when it releases a
-read slot or frees an eviction job. A ``WaitOrder`` entry is written to the
-hold queue already released when no entry ahead of it waits, because the queue
-order alone keeps it behind the older entries of its line, and no
-``hold_release`` need come after they have left. Otherwise it waits for the
-pulse that releases the entries ahead of it. Waiting entries leave in order within each
-queue and ahead of new requests, the shared head first. New requests are not
-issued, and the hold head does not leave, while the free shared entries do not
-cover the operations in flight between issue and T3, so every operation in
-flight can always be replayed. The hold queue does not count in this check.
+``bxw_ingress`` holds two replay queues, the shared queue of
+``Cfg.ReplayDepth`` entries and the hold queue of ``SmLiveOps`` (4) entries
+per SM, 128 in the large build and 32 in the small one. A replayed operation
+waits in the hold queue when it waits for an invalidation job
+(``WaitReadHold`` or ``WaitEvictJob``), or for order behind a hold queue entry
+of its line. Every other replay waits in the shared queue. An entry of the
+shared queue waits until an unblock pulse (an MSHR, pool entry, write-back
+entry or tracker entry freed) or was written within four cycles of one. A
+``WaitPool`` entry waits for ``pool_release`` instead, the number of
+store-data pool entries freed in the cycle. A release of n entries releases
+the n oldest ``WaitPool`` entries that are still waiting. Releases that find
+fewer such entries are kept for four cycles and release ``WaitPool`` entries
+written in that time, because a store that was between T0 and T3 when the
+entry was freed saw the pool empty. A store released this way that leaves T3
+replayed for another reason (its victim has no write-back entry, for example)
+has left the pool entry free, so ``bxw_ingress`` hands its release on to the
+next ``WaitPool`` entry. The in-flight FIFO records which operations were
+released for the pool. An entry of the hold queue waits in the same way for
+``hold_release``, which ``bxw_binv`` pulses when it releases a read slot or
+frees an eviction job. A ``WaitOrder`` entry is written to the hold queue
+already released when no entry ahead of it waits, because the queue order
+alone keeps it behind the older entries of its line, and no ``hold_release``
+need come after they have left. Otherwise it waits for the pulse that releases
+the entries ahead of it. Waiting entries leave in order within each queue and
+ahead of new requests, the shared head first. New requests are not issued, and
+the hold head does not leave, while the free shared entries do not cover the
+operations in flight between issue and T3, so every operation in flight can
+always be replayed. The hold queue does not count in this check.
 
 Each SM has a count of its waiting operations, which goes up when one of its
 operations is written to the hold queue and down when an operation that left
@@ -146,15 +156,27 @@ source (hold queue or not) of every operation in flight in a FIFO of
 ``Cfg.ReplayDepth`` entries, which pops at ``retire``. Operations leave T3 in
 issue order, so its head is the retiring operation.
 
-While no SM has more than one waiting operation, all of them fit in the hold
-queue, so waiters never take a shared entry or stop the issue of unrelated
-requests. An SM has more than one only with operations that it had issued
-before its first one was written to the hold queue. When the waiting
-operations of all SMs exceed ``Cfg.NumSm``, the rest wait in the shared
-queue.
+An SM has more than one waiting operation only with operations that it had
+issued before its first one was written to the hold queue, and these are
+bounded by a second count per SM, of its live operations. An operation is live
+from the cycle it leaves the SM's port queue for the group register until it
+leaves T3 without being written to either replay queue. The arbiter also skips
+an SM while ``SmLiveOps`` of its operations are live. Every waiting operation
+is live, so no SM ever has more than ``SmLiveOps`` entries in the hold queue,
+and a hold push always finds room (assertion ``hold_push_finds_room``).
+Waiters never take a shared entry or stop the issue of unrelated requests.
+
+An operation is live for five cycles when it passes T3 at once (group
+register, T0 to T3), and the arbiter reads a registered copy of the count, so
+one SM alone is issued at most four operations in six cycles. With two or more
+SMs requesting, the limit costs nothing, because the round-robin turn of each
+SM is then at least two cycles.
 
 An operation whose line matches, at T2, an older (sequence number) entry of
-either queue is replayed at T3 too. The arbiter also skips every SM whose head
+either queue is replayed at T3 too. ``bxw_ingress`` makes this compare on the
+line and sequence number that the tag pipeline sends from its T2 register, so
+the queue contents stay inside ``bxw_ingress``. The result is registered at
+T3. The arbiter also skips every SM whose head
 request matches a line in the shared queue, on the low 16 bits of the line.
 Heads are not compared with the hold queue. A head of a held line is issued,
 replayed for order at T3 into the hold queue, and its SM is then skipped, so
@@ -169,10 +191,15 @@ A replayed operation carries in ``replay_wait`` what it waits for:
      - Cause at T3
      - Holds back
    * - ``WaitMshr``
-     - No MSHR, target slot, pool entry, write-back or tracker entry, a busy
-       frame, a closed or full MSHR, a system-scope request meeting a live
-       MSHR, or a new request held back by another ``WaitMshr`` entry
+     - No MSHR, target slot, write-back or tracker entry, a busy frame, a
+       closed or full MSHR, a system-scope request meeting a live MSHR, or a
+       new request held back by another ``WaitMshr`` or ``WaitPool`` entry
      - Every new request that needs an allocation
+   * - ``WaitPool``
+     - A store or atomic that needs a pool entry while none is offered, when
+       it allocates or when the live MSHR of its line would take it as a
+       target
+     - As ``WaitMshr``
    * - ``WaitVictim``
      - An allocation whose victim needs an eviction job while none is
        offered, in a set that has a valid way without sharers, inv pending or
@@ -409,25 +436,27 @@ on this stream. Its issue credit is held only from issue to the allocation.
      - 1.00
      - 1.00
    * - Measured by ``make test`` (``review_r9_dirty_stream``, R beats)
-     - 0.945
-     - 0.910
+     - 0.931
+     - 0.892
 
 A pool entry is held 5 cycles for the victim readout, 3 from the read pick to
 AR, 100 in memory, one cycle per beat, and 9 from the last beat to the read of
 the target (close, fill-done pass through T3, target sequencer). That is 117
 cycles plus the beats of a line.
 
-The W figures are 0.948 and 0.910. Both builds stay below the bound because
+The W figures are 0.934 and 0.896. Both builds stay below the bound because
 the pool runs nearly full. The R channel is busy in most cycles, and the
 memory model interleaves the beats of ready bursts, so a burst ends about 10
 (large) and 13 (small) cycles later than on an idle channel, and a pool entry
-is held about 131 and 138 cycles. A freed entry also stays idle for about 4
-cycles until a replayed store takes it, so on average 31 of 32 and 15.7 of 16
-entries are in use. Little's law then gives 31 x 4 / 131 = 0.95 and
-15.7 x 8 / 138 = 0.91. The stores that find the pool empty wait in the replay queue
-(``WaitMshr``) and re-enter at every release, so the tag pipeline is busy in
-about 98% of the cycles, but these replays take only slots that the three
-passes per line leave free.
+is held about 131 and 138 cycles. The stores that find the pool empty wait in
+the replay queue (``WaitPool``), and a release of n pool entries lets only the
+n oldest of them re-enter. A freed entry stays idle until the store that its
+release woke reaches T3, on average about 6 (large) and 5 (small) cycles, so
+30.5 of 32 and 15.4 of 16 entries are in use. Little's law then gives
+30.5 x 4 / 131 = 0.93 and 15.4 x 8 / 138 = 0.89. When every release let every
+waiting store re-enter, one of them was often already between T0 and T3, an
+entry idled about 4 and 3 cycles, and the stream ran at 0.945 and 0.910, at
+the cost of 0.274 and 0.643 replay passes per cycle (0.263 and 0.114 now).
 
 Without the early return of the issue credit, the 24 (12) credits are the
 limit. None is left in 82% (large) and 92% (small) of the cycles, and the
@@ -436,7 +465,7 @@ gives 0.91 and 0.86.
 
 The test fails when either figure falls below the bound less a margin of
 0.08 in the large build (0.92) and 0.12 in the small one (0.88). The margin
-is the loss to the pool described above (0.05 and 0.09) plus 0.03 for
+is the loss to the pool described above (0.07 and 0.11) plus 0.01 for
 variation between seeds.
 
 Data banks
@@ -504,13 +533,16 @@ The sink uses the same name with ``_i``. The top connects them by name.
    * - tagpipe to ingress
      - ``credit_return`` (count, 6 bits)
      - Issue credits given back. Store and atomic requests take one at issue.
+   * - tagpipe to ingress
+     - ``order_line``, ``order_seq``
+     - Line and sequence number of the operation in T2, from its register.
    * - ingress to tagpipe
-     - ``replay_entry_valid``, ``replay_entry_line``, ``replay_entry_seq``
-       (arrays of ``Cfg.ReplayDepth + Cfg.NumSm``, the shared queue first),
-       ``replay_waiting``, ``evict_waiting``
-     - Contents of both replay queues for the same-line check at T3, and
-       registered flags that they hold a ``WaitMshr`` or a ``WaitEvictJob``
-       entry.
+     - ``order_match``, ``replay_waiting``, ``evict_waiting``
+     - ``order_match`` is high when an entry of either replay queue holds
+       the line of ``order_line`` with an older sequence number, compared
+       combinationally and registered at T3 by the tag pipeline. The flags
+       are registered and tell that the queues hold a ``WaitMshr`` or
+       ``WaitPool``, or a ``WaitEvictJob`` entry.
    * - tagpipe to ingress
      - ``init_done``
      - The tag RAM walk after reset is complete. No request is accepted before.
@@ -518,7 +550,14 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - ``unblock`` (pulse, ORed in the top)
      - An MSHR, pool, write-back or tracker entry was freed, a replayed
        request left T3 without being replayed again, or a miss was replayed
-       with ``WaitVictim``.
+       with ``WaitVictim``. Releases every shared entry but ``WaitPool`` ones.
+   * - mshr to ingress
+     - ``pool_release``
+     - Number of store-data pool entries freed in the cycle, combinational
+       from the free map, so that a freed entry idles no longer than a
+       registered unblock pulse left it. Releases as many ``WaitPool``
+       entries of the shared queue, oldest first, which are offered in the
+       same cycle.
    * - binv to ingress
      - ``hold_release`` (pulse, also ORed into ``unblock``)
      - A read slot was released or an eviction job freed. Opens the hold

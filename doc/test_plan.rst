@@ -613,6 +613,17 @@ Tests
        SMs' responses per cycle in the throttled run must be at least 0.90 of
        those in the other run, and both figures are reported
      - Requests that meet (credits or budget exhausted); Budget
+   * - ``hold_queue_bound``
+     - The two runs of ``throttled_sm_isolation``, with other held reads. SM 0
+       first sends 16 reads of the two lines, which take every held read slot.
+       Then each of 10 readers (3 in the small build) in turn sends 8 reads of
+       the lines back to back, 40 cycles apart, so that several reads of one
+       SM are past its port before its first one waits. Every reader must have
+       had at least three reads of its burst accepted within its 40 cycles,
+       and the ratio must be at least 0.90 as in ``throttled_sm_isolation``.
+       The 80 waiting reads of the readers (24 in the small build) are 2.5
+       times (3 times) the places of a hold queue of one entry per SM
+     - Requests that meet (credits or budget exhausted); R23
    * - ``hunt_hot_set``
      - Every kind and scope from every SM on ``Cfg.Ways`` plus 1 lines of
        one set and one atomic line, with 25% system scope, L1s of 8 sectors,
@@ -788,9 +799,14 @@ reported.
      - Largest number of AXI reads outstanding
      - ``Cfg.Mshrs``
    * - ``review_r9_dirty_stream``
-     - R and W beats per cycle with dirty victims
-     - reported, and fails below 0.92 (large) or 0.88 (small), the bound of
-       the design document (Streaming bound) less its margin
+     - R and W beats per cycle with dirty victims, and replay passes per
+       cycle, all and those woken by a freed pool entry (counted by a probe
+       bound into ``bxw_ingress``)
+     - reported. Fails when R or W falls below 0.92 (large) or 0.88 (small),
+       the bound of the design document (Streaming bound) less its margin,
+       or when the passes woken by the pool exceed 1.1 times the lines
+       written back per cycle plus 0.01, since every line frees one pool
+       entry and each freed entry wakes at most one store
    * - ``review_r8_inclusive_stream``
      - R beats per cycle over 4,000 cycles of primary misses into 16 sets in
        inclusive mode, so that every miss evicts a tracked line, and
@@ -813,9 +829,13 @@ model written in the bench.
      - What it checks
    * - ``unit_tagpipe``
      - Outcomes at T3, forwarding, replays, tracking, jobs, holds, victim
-       fills and exclusive reads against stand-ins of the other units. The
-       stand-in of the ingress marks its waiting system-scope stores at a
-       failed fill, and each must then be answered with ``StatusBusError``
+       fills and exclusive reads against stand-ins of the other units. Every
+       replay must carry a cause that the bench's model finds, and
+       ``WaitPool`` exactly when a store lacks only the pool or allocates
+       without it. The stand-in of the ingress compares the operation in T2
+       with its replay queues, and it marks its waiting system-scope stores
+       at a failed fill, each of which must then be answered with
+       ``StatusBusError``
    * - ``unit_mshr``
      - Allocation, appends, fill sequencing, job waits, the tracker lookup,
        target gating, drains and write-backs
@@ -972,7 +992,11 @@ sby stops while it writes the trace of the counterexample. The target fails
 either way, and the trace can be had from the same harness with the smtbmc
 engine in bmc mode.
 
-The proof ``ingress_replay`` checks the queue as the shared queue uses it.
+The proof ``ingress_replay`` checks the queue with the release rule of the
+hold queue's pulses for every entry. The shared queue releases ``WaitPool``
+entries by count (``CountPoolWakes``), which the proof does not cover.
+Simulation checks it with ``pool_wakes_within_releases``, ``head_release_rule``
+for the other entries, and the replay passes of ``review_r9_dirty_stream``.
 The hold queue adds one rule (``ReleaseOrderWaits``: an entry that waits for
 order alone is written released when nothing ahead of it waits), which the
 proof does not cover. Simulation checks it with ``head_release_rule`` and
@@ -1123,27 +1147,29 @@ every test passed except the known issues, whose runs give no data.
      - Small
    * - Lines
      - at least 90%
-     - 99.9% (1,375 of 1,377)
-     - 99.9% (1,375 of 1,377)
+     - 100.0% (1,403 of 1,403)
+     - 100.0% (1,403 of 1,403)
    * - Branches
      - at least 90%
-     - 99.2% (1,128 of 1,137)
-     - 99.3% (1,131 of 1,139)
+     - 99.1% (1,151 of 1,161)
+     - 99.2% (1,154 of 1,163)
    * - Cover points reached
      - every point, or listed
      - 35 of 36
      - 36 of 36
 
-The two lines still missed are in functions of ``bxw_pkg``. The missed
-branches are one or two arms each in
-``bxw_data``, ``bxw_ingress_replay``, ``bxw_mem_atomic``,
-``bxw_mshr_system``, ``bxw_mshr_targets``, ``bxw_mshr_wb_buffer``,
-``bxw_tagpipe_decide`` and ``bxw_fifo``, and the report lists them with
-``DV_COVER_ARGS=--missed N``. ``cp_evict_sm_out_of_credits`` is reached in
-the small build only. ``cp_job_done_line_live`` is reached only by
-``job_done_line_live``, three times in each build, since the job command into
-the job table was registered one cycle later. Over both builds, 416 points of
-assertion code, 74 of elaboration-only functions and 14 of a Verilator fault
+The missed branches are one or two arms each in ``bxw_data``,
+``bxw_ingress`` (the small build, whose one group never moves the credit
+ranks), ``bxw_ingress_replay`` (the pointer wrap, which the hold queue of 32
+and 128 entries never reaches, and the limit of kept pool wakes),
+``bxw_mem_atomic``, ``bxw_mshr_system``, ``bxw_mshr_targets``,
+``bxw_mshr_wb_buffer``, ``bxw_tagpipe_decide`` and ``bxw_fifo``, and the
+report lists them with ``DV_COVER_ARGS=--missed N``.
+``cp_evict_sm_out_of_credits`` is reached in the small build only.
+``cp_job_done_line_live`` is reached only by ``job_done_line_live``, three
+times in each build, since the job command into the job table was registered
+one cycle later. Over both builds, 428 points of assertion code, 80 of
+elaboration-only functions and 14 of a Verilator fault
 are excluded.
 
 Limits

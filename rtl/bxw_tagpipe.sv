@@ -39,9 +39,9 @@ module bxw_tagpipe
     output logic                        fill_end_o,
     output logic                        fill_error_o,
     output logic [   LineAddrWidth-1:0] fill_end_line_o,
-    input  logic                        replay_entry_valid_i[replay_entries(Cfg)],
-    input  logic [   LineAddrWidth-1:0] replay_entry_line_i [replay_entries(Cfg)],
-    input  logic [        SeqWidth-1:0] replay_entry_seq_i  [replay_entries(Cfg)],
+    output logic [   LineAddrWidth-1:0] order_line_o,
+    output logic [        SeqWidth-1:0] order_seq_o,
+    input  logic                        order_match_i,
     input  logic                        replay_waiting_i,
     input  logic                        evict_waiting_i,
     output logic                        init_done_o,
@@ -127,7 +127,6 @@ module bxw_tagpipe
 
   localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned WayWidth = way_width(Cfg);
-  localparam int unsigned ReplayQueueSize = replay_entries(Cfg);
   localparam int unsigned RrpvWidth = 2;
 
   typedef struct packed {
@@ -146,152 +145,146 @@ module bxw_tagpipe
 
   localparam int unsigned WordWidth = $bits(set_word_t);
 
-  function automatic logic seq_older(logic [SeqWidth-1:0] first, logic [SeqWidth-1:0] second);
-    logic [SeqWidth-1:0] distance;
-    distance = first - second;
-    return distance[SeqWidth-1];
-  endfunction
-
   function automatic logic [MaxFrameWidth-1:0] frame_of(logic [SetWidth-1:0] set,
                                                         logic [WayWidth-1:0] way);
     return MaxFrameWidth'({set, way});
   endfunction
 
-  logic                                           advance;
-  logic                                           hold;
-  logic                                           t1_open;
-  logic                                           accept;
-  op_t                                            accept_op;
+  logic                                          advance;
+  logic                                          hold;
+  logic                                          t1_open;
+  logic                                          accept;
+  op_t                                           accept_op;
 
-  logic                                           init_done_q;
-  logic      [       SetWidth-1:0]                init_set_q;
+  logic                                          init_done_q;
+  logic      [      SetWidth-1:0]                init_set_q;
 
-  logic                                           ram_re;
-  logic      [       SetWidth-1:0]                ram_raddr;
-  logic      [      WordWidth-1:0]                ram_rdata;
-  logic                                           ram_we;
-  logic      [       SetWidth-1:0]                ram_waddr;
-  logic      [      WordWidth-1:0]                ram_wdata;
+  logic                                          ram_re;
+  logic      [      SetWidth-1:0]                ram_raddr;
+  logic      [     WordWidth-1:0]                ram_rdata;
+  logic                                          ram_we;
+  logic      [      SetWidth-1:0]                ram_waddr;
+  logic      [     WordWidth-1:0]                ram_wdata;
 
-  logic                                           t2_valid_q;
-  op_t                                            t2_op_q;
-  logic                                           t2_saved_q;
-  set_word_t                                      t2_saved_word_q;
-  logic                                           t2_move;
-  logic      [       SetWidth-1:0]                t2_set;
-  logic      [       SetWidth-1:0]                t2_next_set;
-  logic                                           t2_from_t4_q;
-  logic                                           t2_from_written_q;
-  set_word_t                                      t2_base_word;
-  set_word_t                                      t2_word;
-  logic      [       TagWidth-1:0]                t2_tag;
-  logic      [       Cfg.Ways-1:0]                t2_match;
-  logic                                           t2_line_hit;
-  logic      [       WayWidth-1:0]                t2_hit_way;
-  logic                                           t2_request;
-  logic                                           t2_atomic;
-  logic                                           t2_misaligned;
-  logic                                           t2_atomic_bad;
-  logic                                           t2_system_atomic;
-  logic                                           t2_bad;
-  logic                                           t2_victim_fill;
-  logic                                           t2_access;
-  logic                                           t2_may_retag;
-  logic      [       Cfg.Ways-1:0]                t2_valid_ways;
-  logic      [       Cfg.Ways-1:0]                t2_busy_ways;
-  logic      [       Cfg.Ways-1:0]                t2_shared_ways;
-  logic      [       Cfg.Ways-1:0]                t2_dirty_ways;
-  logic      [       Cfg.Ways-1:0][RrpvWidth-1:0] t2_rrpv;
-  logic                                           t2_victim_found;
-  logic                                           t2_prefer_unshared;
-  logic                                           t2_unshared_way;
-  logic      [       WayWidth-1:0]                t2_victim_way;
-  logic      [      RrpvWidth-1:0]                t2_age;
-  logic      [       TagWidth-1:0]                t2_victim_tag;
-  logic      [       TagWidth-1:0]                t2_ahead_tag;
-  logic      [  LineAddrWidth-1:0]                t2_victim_line;
-  logic      [ReplayQueueSize-1:0]                t2_replay_matches;
-  logic                                           t2_same_set_ahead;
-  logic                                           t2_same_line_ahead;
-  logic                                           t2_ahead_line_is_victim;
-  logic                                           t2_younger_than_ahead;
-  logic                                           t2_behind_is_older;
-  logic                                           t2_older_behind;
+  logic                                          t2_valid_q;
+  op_t                                           t2_op_q;
+  logic                                          t2_saved_q;
+  set_word_t                                     t2_saved_word_q;
+  logic                                          t2_move;
+  logic      [      SetWidth-1:0]                t2_set;
+  logic      [      SetWidth-1:0]                t2_next_set;
+  logic                                          t2_from_t4_q;
+  logic                                          t2_from_written_q;
+  set_word_t                                     t2_base_word;
+  set_word_t                                     t2_word;
+  logic      [      TagWidth-1:0]                t2_tag;
+  logic      [      Cfg.Ways-1:0]                t2_match;
+  logic                                          t2_line_hit;
+  logic      [      WayWidth-1:0]                t2_hit_way;
+  logic                                          t2_request;
+  logic                                          t2_atomic;
+  logic                                          t2_misaligned;
+  logic                                          t2_atomic_bad;
+  logic                                          t2_system_atomic;
+  logic                                          t2_bad;
+  logic                                          t2_victim_fill;
+  logic                                          t2_access;
+  logic                                          t2_may_retag;
+  logic      [      Cfg.Ways-1:0]                t2_valid_ways;
+  logic      [      Cfg.Ways-1:0]                t2_busy_ways;
+  logic      [      Cfg.Ways-1:0]                t2_shared_ways;
+  logic      [      Cfg.Ways-1:0]                t2_dirty_ways;
+  logic      [      Cfg.Ways-1:0][RrpvWidth-1:0] t2_rrpv;
+  logic                                          t2_victim_found;
+  logic                                          t2_prefer_unshared;
+  logic                                          t2_unshared_way;
+  logic      [      WayWidth-1:0]                t2_victim_way;
+  logic      [     RrpvWidth-1:0]                t2_age;
+  logic      [      TagWidth-1:0]                t2_victim_tag;
+  logic      [      TagWidth-1:0]                t2_ahead_tag;
+  logic      [ LineAddrWidth-1:0]                t2_victim_line;
+  logic                                          t2_same_set_ahead;
+  logic                                          t2_same_line_ahead;
+  logic                                          t2_ahead_line_is_victim;
+  logic                                          t2_younger_than_ahead;
+  logic                                          t2_behind_is_older;
+  logic                                          t2_older_behind;
 
-  logic                                           t3_valid_q;
-  op_t                                            t3_op_q;
-  set_word_t                                      t3_word_q;
-  logic                                           t3_line_hit_q;
-  logic      [       WayWidth-1:0]                t3_hit_way_q;
-  logic                                           t3_bad_q;
-  logic                                           t3_victim_fill_q;
-  logic                                           t3_access_q;
-  logic                                           t3_may_retag_q;
-  logic                                           t3_victim_found_q;
-  logic                                           t3_unshared_way_q;
-  logic      [       WayWidth-1:0]                t3_victim_way_q;
-  logic      [      RrpvWidth-1:0]                t3_age_q;
-  logic      [  LineAddrWidth-1:0]                t3_victim_line_q;
-  logic                                           t3_cam_hit_q;
-  logic      [    MshrIdWidth-1:0]                t3_cam_index_q;
-  logic                                           t3_tracker_hit_q;
-  logic                                           t3_job_cam_hit_q;
-  logic      [  JobIndexWidth-1:0]                t3_job_cam_index_q;
-  logic                                           t3_victim_cam_hit_q;
-  logic      [  JobIndexWidth-1:0]                t3_victim_cam_index_q;
-  logic                                           t3_replay_match_q;
-  logic                                           t3_same_set_ahead_q;
-  logic                                           t3_same_line_ahead_q;
-  logic                                           t3_ahead_line_is_victim_q;
-  logic                                           t3_younger_than_ahead_q;
-  logic                                           t3_older_behind_q;
+  logic                                          t3_valid_q;
+  op_t                                           t3_op_q;
+  set_word_t                                     t3_word_q;
+  logic                                          t3_line_hit_q;
+  logic      [      WayWidth-1:0]                t3_hit_way_q;
+  logic                                          t3_bad_q;
+  logic                                          t3_victim_fill_q;
+  logic                                          t3_access_q;
+  logic                                          t3_may_retag_q;
+  logic                                          t3_victim_found_q;
+  logic                                          t3_unshared_way_q;
+  logic      [      WayWidth-1:0]                t3_victim_way_q;
+  logic      [     RrpvWidth-1:0]                t3_age_q;
+  logic      [ LineAddrWidth-1:0]                t3_victim_line_q;
+  logic                                          t3_cam_hit_q;
+  logic      [   MshrIdWidth-1:0]                t3_cam_index_q;
+  logic                                          t3_tracker_hit_q;
+  logic                                          t3_job_cam_hit_q;
+  logic      [ JobIndexWidth-1:0]                t3_job_cam_index_q;
+  logic                                          t3_victim_cam_hit_q;
+  logic      [ JobIndexWidth-1:0]                t3_victim_cam_index_q;
+  logic                                          t3_replay_match_q;
+  logic                                          t3_same_set_ahead_q;
+  logic                                          t3_same_line_ahead_q;
+  logic                                          t3_ahead_line_is_victim_q;
+  logic                                          t3_younger_than_ahead_q;
+  logic                                          t3_older_behind_q;
 
-  logic                                           t3_fire;
-  logic                                           t3_ingress;
-  logic      [       SetWidth-1:0]                t3_set;
-  logic      [ SectorIdxWidth-1:0]                t3_sector;
-  logic                                           t3_store;
-  set_word_t                                      t3_word;
+  logic                                          t3_fire;
+  logic                                          t3_ingress;
+  logic      [      SetWidth-1:0]                t3_set;
+  logic      [SectorIdxWidth-1:0]                t3_sector;
+  logic                                          t3_store;
+  set_word_t                                     t3_word;
   // verilator lint_off UNUSEDSIGNAL
   // T3 reads only some fields of the request and of the two selected ways
-  req_t                                           t3_req;
-  way_t                                           hit_state;
-  way_t                                           victim_state;
+  req_t                                          t3_req;
+  way_t                                          hit_state;
+  way_t                                          victim_state;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                           cam_from_ahead;
-  logic                                           mshr_hit;
-  logic                                           mshr_live;
-  logic                                           own_job_from_ahead;
-  logic                                           own_job_hit;
-  logic                                           own_job_live;
-  logic                                           victim_job_from_ahead;
-  logic                                           victim_job_live;
-  logic                                           older_replay;
-  logic                                           append_ok;
-  logic                                           victim_dirty;
-  logic                                           victim_ready;
-  logic                                           alloc_ready;
-  logic                                           evict_ready;
-  logic                                           last_pass;
-  logic                                           replay;
-  logic                                           word_write;
-  set_word_t                                      new_word;
-  logic                                           wait_victim;
-  logic      [  JobIndexWidth-1:0]                wait_victim_job;
-  logic                                           wait_own;
-  logic      [  JobIndexWidth-1:0]                wait_own_job;
-  target_t                                        target;
+  logic                                          cam_from_ahead;
+  logic                                          mshr_hit;
+  logic                                          mshr_live;
+  logic                                          own_job_from_ahead;
+  logic                                          own_job_hit;
+  logic                                          own_job_live;
+  logic                                          victim_job_from_ahead;
+  logic                                          victim_job_live;
+  logic                                          older_replay;
+  logic                                          append_ok;
+  logic                                          pool_short;
+  logic                                          victim_dirty;
+  logic                                          victim_ready;
+  logic                                          alloc_ready;
+  logic                                          evict_ready;
+  logic                                          last_pass;
+  logic                                          replay;
+  logic                                          word_write;
+  set_word_t                                     new_word;
+  logic                                          wait_victim;
+  logic      [ JobIndexWidth-1:0]                wait_victim_job;
+  logic                                          wait_own;
+  logic      [ JobIndexWidth-1:0]                wait_own_job;
+  target_t                                       target;
 
-  logic                                           t4_we_q;
-  logic      [       SetWidth-1:0]                t4_set_q;
-  set_word_t                                      t4_word_q;
-  logic                                           t4_alloc_q;
-  logic      [    MshrIdWidth-1:0]                t4_alloc_index_q;
-  logic                                           t4_store_job_q;
-  logic      [  JobIndexWidth-1:0]                t4_job_index_q;
-  logic                                           t4_replayed_q;
+  logic                                          t4_we_q;
+  logic      [      SetWidth-1:0]                t4_set_q;
+  set_word_t                                     t4_word_q;
+  logic                                          t4_alloc_q;
+  logic      [   MshrIdWidth-1:0]                t4_alloc_index_q;
+  logic                                          t4_store_job_q;
+  logic      [ JobIndexWidth-1:0]                t4_job_index_q;
+  logic                                          t4_replayed_q;
 
-  set_word_t                                      written_word_q;
+  set_word_t                                     written_word_q;
 
   // stall control
   assign advance = !cmd_almost_full_i;
@@ -476,17 +469,12 @@ module bxw_tagpipe
   );
 
   // the victim line is only registered for T3, the lookups below use the tag
-  assign t2_victim_tag  = t2_word[t2_victim_way].tag;
+  assign t2_victim_tag = t2_word[t2_victim_way].tag;
   assign t2_victim_line = line_from_tag(Cfg, LineAddrWidth'(t2_victim_tag), t2_op_q.set);
 
-  // T2 order checks against the replay queue and the op ahead
-  always_comb begin
-    for (int i = 0; i < ReplayQueueSize; i++) begin
-      t2_replay_matches[i] = replay_entry_valid_i[i] &&
-                             replay_entry_line_i[i] == t2_op_q.line &&
-                             seq_older(replay_entry_seq_i[i], t2_op_q.seq);
-    end
-  end
+  // T2 order checks against the replay queues, which bxw_ingress compares, and the op ahead
+  assign order_line_o = t2_op_q.line;
+  assign order_seq_o = t2_op_q.seq;
 
   assign t2_same_set_ahead = t3_valid_q && t3_op_q.set == t2_op_q.set;
   assign t2_same_line_ahead = t3_valid_q && t3_op_q.line == t2_op_q.line;
@@ -546,7 +534,7 @@ module bxw_tagpipe
       t3_job_cam_index_q <= job_cam_index_i;
       t3_victim_cam_hit_q <= victim_cam_hit_i;
       t3_victim_cam_index_q <= victim_cam_index_i;
-      t3_replay_match_q <= |t2_replay_matches;
+      t3_replay_match_q <= order_match_i;
       t3_younger_than_ahead_q <= t2_younger_than_ahead;
       t3_older_behind_q <= t2_older_behind;
     end
@@ -590,6 +578,10 @@ module bxw_tagpipe
   // resources
   assign append_ok = !status_i.closed && !status_i.full && (!t3_store || pool_ok_i) &&
                      t3_req.scope != ScopeSystem;
+  // A store that meets its mshr waits for a pool entry only when the mshr would take it. A
+  // store that allocates needs one whatever else it lacks.
+  assign pool_short = t3_store && !pool_ok_i &&
+      (!mshr_live || (!status_i.closed && !status_i.full && t3_req.scope != ScopeSystem));
   assign victim_dirty = victim_state.valid && |victim_state.sector_dirty;
   // a sector miss in T4 can mark the prepared victim busy without a hold, so it is checked again
   assign victim_ready = t3_victim_found_q && !victim_state.busy &&
@@ -656,6 +648,7 @@ module bxw_tagpipe
       .victim_job_index_i  (victim_status_index_o),
       .append_ok_i         (append_ok),
       .alloc_ready_i       (alloc_ready),
+      .pool_short_i        (pool_short),
       .remove_ready_i      (remove_ready),
       .through_ready_i     (through_ready),
       .wb_index_i          (MaxWbIdWidth'(wb_index_i)),

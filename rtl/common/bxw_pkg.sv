@@ -80,9 +80,17 @@ package bxw_pkg;
       FilterBits: 1024
   };
 
-  // the shared replay queue, then one hold entry per sm
+  // Requests of one sm between its port queue and their last pass through T3. Every one of them
+  // may end up waiting in the hold queue, so the hold queue has this many entries per sm.
+  localparam int unsigned SmLiveOps = 4;
+
+  function automatic int unsigned hold_entries(cfg_t cfg);
+    return cfg.NumSm * SmLiveOps;
+  endfunction
+
+  // the shared replay queue, then the hold queue
   function automatic int unsigned replay_entries(cfg_t cfg);
-    return cfg.ReplayDepth + cfg.NumSm;
+    return cfg.ReplayDepth + hold_entries(cfg);
   endfunction
 
   // build chosen by the file list
@@ -135,6 +143,10 @@ package bxw_pkg;
 
   function automatic int unsigned line_tag_width(cfg_t cfg);
     return LineAddrWidth - $clog2(cfg.Sets);
+  endfunction
+
+  function automatic int unsigned pool_count_width(cfg_t cfg);
+    return $clog2(cfg.PoolEntries + 1);
   endfunction
 
   function automatic int unsigned mshr_id_width(cfg_t cfg);
@@ -267,7 +279,8 @@ package bxw_pkg;
     WaitReadHold = 3'd1,
     WaitEvictJob = 3'd2,
     WaitOrder    = 3'd3,
-    WaitVictim   = 3'd4
+    WaitVictim   = 3'd4,
+    WaitPool     = 3'd5
   } replay_wait_e;
 
   typedef struct packed {
@@ -439,6 +452,13 @@ package bxw_pkg;
     logic                 writeback_error;
     logic                 fill_error;
   } events_t;
+
+  // order of two issue sequence numbers, which wrap
+  function automatic logic seq_older(logic [SeqWidth-1:0] first, logic [SeqWidth-1:0] second);
+    logic [SeqWidth-1:0] distance;
+    distance = first - second;
+    return distance[SeqWidth-1];
+  endfunction
 
   // set hash
   function automatic logic [MaxSetIdWidth-1:0] set_hash(cfg_t cfg, logic [LineAddrWidth-1:0] line);

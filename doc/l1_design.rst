@@ -45,9 +45,13 @@ P1     Tag compare with the tag writes of P2 and P3 forwarded. Sector state
        acquire clear and frame allocation sent to ``bxw_l1_state``. Marks
        sent to ``bxw_l1_miss``. Unused reservations returned to intake.
        Victim way chosen and kept out of the choice of the operation behind.
-P2     Bank read (hit, store read) or victim read-out. Miss entry
-       allocation or merge. Slice request pushed to its port. Tag RAM and
-       PLRU write. Store table entry written.
+       PLRU bits written, in flops, so the operation behind reads them
+       without forwarding.
+P2     Bank read (hit, store read) or victim read-out with the full epoch
+       rebuilt. A hinted sector whose epoch bits match neither the current
+       epoch nor the one before, because the epoch advanced after P1, is left
+       out of the read-out. Miss entry allocation or merge. Slice request
+       pushed to its port. Tag RAM write. Store table entry written.
 P3     Store merge and bank write. Response into the P3 queue.
        Invalidation acknowledged.
 =====  ======================================================================

@@ -1136,7 +1136,9 @@ reason. Rows match source text, never line numbers:
      - An arm that the configuration of one build cannot take
 
 The figures below come from one ``make coverage`` run of both builds, in which
-every test passed except the known issues, whose runs give no data.
+every test passed except the known issues, whose runs give no data. The same
+run measures the SM L1, whose figures are in its own test plan (Cover points)
+and the README.
 
 .. list-table::
    :header-rows: 1
@@ -1151,8 +1153,8 @@ every test passed except the known issues, whose runs give no data.
      - 100.0% (1,403 of 1,403)
    * - Branches
      - at least 90%
-     - 99.1% (1,151 of 1,161)
-     - 99.2% (1,154 of 1,163)
+     - 99.1% (1,153 of 1,163)
+     - 99.2% (1,156 of 1,165)
    * - Cover points reached
      - every point, or listed
      - 35 of 36

@@ -166,11 +166,13 @@ is live, so no SM ever has more than ``SmLiveOps`` entries in the hold queue,
 and a hold push always finds room (assertion ``hold_push_finds_room``).
 Waiters never take a shared entry or stop the issue of unrelated requests.
 
-An operation is live for five cycles when it passes T3 at once (group
-register, T0 to T3), and the arbiter reads a registered copy of the count, so
-one SM alone is issued at most four operations in six cycles. With two or more
-SMs requesting, the limit costs nothing, because the round-robin turn of each
-SM is then at least two cycles.
+An operation is live for five cycles when it passes T3 at once (the cycle it
+leaves the port queue, the group register, T0, T2 and T3). The arbiter reads a
+flag registered from the next value of the count, so a place freed at T3 is
+taken again in the following cycle, and one SM alone is issued at most four
+operations in any five cycles. With two or more SMs requesting, the limit
+costs nothing, because the round-robin turn of each SM is then at least two
+cycles.
 
 An operation whose line matches, at T2, an older (sequence number) entry of
 either queue is replayed at T3 too. ``bxw_ingress`` makes this compare on the

@@ -38,6 +38,7 @@ Writes in flight (write tracker)           ``Cfg.Trackers``        128       64
 Invalidation jobs                          ``Cfg.Jobs``            32        16
 Jobs open to evictions                     ``Cfg.EvictJobs``       8         4
 Held responses                             ``Cfg.HeldResps``       40        28
+Held reads                                 ``Cfg.ReadHolds``       16        16
 Link credits per SM after reset            ``Cfg.LinkCredits``     8         8
 AXI data width in bits                     ``Cfg.AxiDataWidth``    256       128
 AXI beats per line                                                 4         8
@@ -60,6 +61,10 @@ region address. Byte *i* of a sector is carried in bits ``[8*i +: 8]`` of every
 256-bit data field, and ``mask[i]`` selects byte *i* of a store. Memory and
 every data field are little-endian.
 
+The set of a line is the XOR of its 41-bit line address cut into
+log2(``Cfg.Sets``)-bit pieces, lowest bit first (line address bit *b* goes
+into set bit *b* mod log2(``Cfg.Sets``)).
+
 Clock and reset
 ---------------
 
@@ -78,9 +83,9 @@ After reset the slice clears its tag and region monitor RAMs one set per cycle,
 and every ``req_ready_o`` stays low until this is complete. ``req_ready_o``
 rises at most ``Cfg.Sets`` + 16 cycles after ``rst_ni`` rises, and
 ``STATUS.INIT_DONE`` is set in the same cycle. A request presented in the first
-cycle in which ``req_ready_o`` is high is accepted normally. The APB slave and
-the credit and acknowledge inputs work as soon as the slice has left reset,
-before the RAMs are cleared.
+cycle in which ``req_ready_o`` is high is accepted normally. The credit and
+acknowledge inputs work as soon as the slice has left reset and the APB slave
+from the next cycle, both before the RAMs are cleared.
 
 There is one clock domain, so any reset resets the whole slice. Outstanding AXI
 transactions, invalidations, credits and held responses are discarded, dirty
@@ -191,9 +196,10 @@ Victim fill      ``scope`` (reserved value only), ``tag``, ``addr[47:5]``,
 ===============  ============================================================
 
 A read, write or victim fill names a sector, and its ``addr[4:0]`` is ignored.
-A write with a zero mask is legal, changes nothing and is acknowledged like any
-other write. An atomic acts on the 4 or 8 bytes that start at ``addr[4:0]``,
-and its address must be aligned to its size.
+A write with a zero mask is legal and changes no byte. At GPU or CTA scope it
+leaves its sector clean or dirty as it was. It is otherwise performed like any
+other write, invalidations included. An atomic acts on the 4 or 8 bytes that
+start at ``addr[4:0]``, and its address must be aligned to its size.
 
 The ``sm`` field is checked against the port by an assertion, and the port
 index is always used. The tag of a request must differ from the tags of every
@@ -214,12 +220,13 @@ starts at the first acceptance on any port.
 
 At most four requests of one SM are taken from its queue and not yet
 performed, queued on a miss or given a held slot, so one SM alone has at most
-four requests taken from its queue in any six cycles. A request that
+four requests taken from its queue in any five cycles. A request that
 cannot be performed yet waits inside the slice. Requests that wait for an
 invalidation job have waiting places of their own, four for each SM (128 in
 the large build, 32 in the small one), so every such request of an SM finds a
-place. These are reads of a line with invalidations outstanding while no held
-read slot is free, misses whose victim needs an eviction job while none is
+place. These are reads of a line with invalidations outstanding while fewer
+than eight of the ``Cfg.ReadHolds`` read slots are free, misses whose victim
+needs an eviction job while none is
 free, and the later requests of the same lines. While an SM has such a waiting
 request, the slice takes no further request from its queue, so its port is
 back-pressured once the queue is full. Ports of SMs without one are not held
@@ -438,6 +445,8 @@ for each invalidation sent and gets one back in each cycle in which
 invalidations in its buffer. The L1 returns the credit of an invalidation when
 its buffer slot frees, at the earliest in the cycle after the invalidation
 arrived, and never returns more credits than it has received invalidations.
+Acknowledges may come in any order, and the credit of an invalidation may come
+before or after its acknowledge.
 
 Budget
 ~~~~~~
@@ -504,9 +513,9 @@ zero. Each epoch is applied in turn:
   becomes exclusive when the count reaches two;
 * any other degree clears the count.
 
-The bitmap is then cleared, and the access sets its own bit. A region not found
-in the monitor starts inclusive and replaces an entry of its set, chosen in a
-way that is not specified.
+The bitmap is then cleared, and the access sets its own bit and takes the mode
+that the evaluation gives. A region not found in the monitor starts inclusive
+and replaces an entry of its set, chosen in a way that is not specified.
 
 Exclusive reads
 ~~~~~~~~~~~~~~~
@@ -690,9 +699,11 @@ Errors
    * - SLVERR or DECERR on a write-through
      - The store gets ``StatusBusError``. It stays performed in the slice and
        the sector stays clean, so memory may keep the old bytes once the line
-       is evicted.
+       is evicted. No ``ERR_STATUS`` bit is set and ``ERR_ADDR`` is not
+       loaded.
    * - SLVERR or DECERR on the R beat or the B response of an atomic
-     - The atomic gets ``StatusBusError`` and undefined data.
+     - The atomic gets ``StatusBusError`` and undefined data. No
+       ``ERR_STATUS`` bit is set and ``ERR_ADDR`` is not loaded.
    * - Reserved scope, or an atomic listed under Atomic operations as a bad
        request
      - ``StatusBadRequest``. Nothing is performed and no state changes.
@@ -713,12 +724,12 @@ other.
 Registers
 ---------
 
-The APB4 slave has no wait states, so ``PREADY`` is high whenever the slice is
-out of reset. Registers are 32 bits wide and word aligned. ``PADDR[1:0]``,
-``PSTRB`` and ``PPROT`` are ignored, so every write writes the whole word. An
-access to an offset that is not listed completes with ``PSLVERR``, reads 0 and
-changes nothing. Writes to read-only registers are ignored without an error,
-and unused bits read as 0.
+The APB4 slave has no wait states. ``PREADY`` rises in the cycle after the
+slice leaves reset and is then high while the slice is out of reset. Registers
+are 32 bits wide and word aligned. ``PADDR[1:0]``, ``PSTRB`` and ``PPROT`` are
+ignored, so every write writes the whole word. An access to an offset that is
+not listed completes with ``PSLVERR``, reads 0 and changes nothing. Writes to
+read-only registers are ignored without an error, and unused bits read as 0.
 
 =========  ====================  ======  =======  ==================================
 Offset     Name                  Access  Reset    Fields
@@ -729,7 +740,7 @@ Offset     Name                  Access  Reset    Fields
                                                   bytes per beat (``0x00571020``
                                                   large, ``0x00460808`` small)
 0x008      CTRL                  WO      0        [0] COUNTER_CLEAR: 1 clears every
-                                                  counter and snapshot
+                                                  counter and snapshot (reads as 0)
 0x00C      STATUS                RO      0        [0] INIT_DONE
 0x010      ERR_STATUS            W1C     0        [0] WB_ERROR, [1] FILL_ERROR,
                                                   [31:16] WB_ERROR_COUNT (saturates,
@@ -761,7 +772,8 @@ Offset     Name                  Access  Reset    Fields
 The forced windows are *w* = 0 to 3 and the counters *i* = 0 to 5, so the
 unmapped offsets are 0x038, 0x03C, 0x080 to 0x0FC and 0x130 upwards.
 
-``EPOCH_LENGTH``, ``BUDGET`` and ``WINDOW`` act as 1 when written with 0.
+``EPOCH_LENGTH``, ``BUDGET`` and ``WINDOW`` act as 1 when written with 0 and
+read back 0.
 ``FORCED_SIZE_LOG2`` acts as 12 below 12 and as 48 above 48. A window of size
 2\ :sup:`n` contains an address when bits [47:*n*] of the address equal bits
 [47:*n*] of the base, so base bits below *n* are ignored. An SM counts as low
@@ -775,9 +787,12 @@ its set holds a line without either that is not waiting for a fill.
 
 ``ERR_ADDR`` holds the byte address of the line of the first error, with bits
 [6:0] zero. It is loaded by an error that occurs while ``ERR_STATUS[1:0]`` is
-zero, and it holds until both bits have been cleared. An error in the cycle of
-the write that clears the last set bit counts as occurring while both bits are
-zero, so it loads ``ERR_ADDR``. ``irq_o`` is high while
+zero. It holds until both bits have been cleared, and then keeps its value
+until the next error loads it. A write-back error occurs two cycles after its
+B response, and a fill error after the last R beat of the failed fill and
+before the first ``StatusBusError`` response that it causes. An error in the
+cycle of the write that clears the last set bit counts as occurring while both
+bits are zero, so it loads ``ERR_ADDR``. ``irq_o`` is high while
 an ``ERR_STATUS`` bit and its ``IRQ_ENABLE`` bit are both set. It is
 registered, so it follows a change of either register one cycle later.
 
@@ -899,8 +914,8 @@ Streaming misses          >= 0.85  Memory with a fixed latency of 400 cycles
                                    sectors of each line is reported beside it
                                    without a target.
 Same-address atomics      >= 0.95  Stream of 32-bit GPU-scope ``AmoAdd`` to one
-                                   resident address. Atomic responses per
-                                   cycle.
+                                   resident address from every SM. Atomic
+                                   responses per cycle.
 Unloaded hit latency      <= 10    Cycles from the edge of the request
                                    handshake to the first edge at which the
                                    response is valid, with no other traffic.

@@ -240,10 +240,12 @@ Request checks
 ~~~~~~~~~~~~~~
 
 The L1 answers these requests itself with ``StatusBadRequest`` and sends
-nothing to the slices. They change no state, do not wait for earlier requests
-and do not block later ones. A fence ahead of one blocks it like any other
-request. Whether a fence waits for the response of an earlier request that is
-answered with ``StatusBadRequest`` is free.
+nothing to the slices. They change no state and do not block later ones. They
+are taken in order, so one behind a request that waits for a slice port waits
+with it, but they never wait for the response of an earlier request. A fence
+ahead of one still blocks it like any other request. Whether a fence waits for
+the response of an earlier request that is answered with ``StatusBadRequest``
+is free.
 
 * Any request with ``ScopeRsvd``.
 * A ``kind`` of 6 or 7. It is answered with the kind ``L1RspFence``.
@@ -582,8 +584,8 @@ answers the loads of that read, once, and is not kept.
      - Requests wait in the port's request queue. When it is full, the next
        load, store or atomic of a line on that port waits in the L1, hit or
        not, and the SM requests behind it wait too. Fences and requests
-       answered with ``StatusBadRequest`` need no slot and do not wait. Invalidations, acknowledges, credits
-       and the other ports keep flowing.
+       answered with ``StatusBadRequest`` need no slot of their own.
+       Invalidations, acknowledges, credits and the other ports keep flowing.
 
 Every accepted request is answered in bounded time, provided that the slices
 answer every request and the SM accepts its responses. The specification gives

@@ -300,7 +300,7 @@ void L1::drive(Vbxw_top* top, uint64_t cycle) {
   ack_valid_ = !ack_queue_.empty();
   top->ack_valid_i[sm_] = ack_valid_;
   to_port(encode_ack(ack_valid_ ? ack_queue_.front().first : 0), top->ack_i[sm_]);
-  credit_valid_ = !credit_queue_.empty() && credit_queue_.front() <= cycle;
+  credit_valid_ = !settings.hold_credits && !credit_queue_.empty() && credit_queue_.front() <= cycle;
   top->inv_credit_i[sm_] = credit_valid_;
 }
 

@@ -33,6 +33,8 @@ struct L1Settings {
   int sm_field = -1;
   // invalidations wait in the buffer while set, so that a test can put acknowledges of several sms on one cycle
   bool hold_invalidations = false;
+  // inv_credit_i stays low while set, as an L1 that returns its credits slowly would keep it
+  bool hold_credits = false;
 };
 
 struct Completion {

@@ -68,7 +68,9 @@ follows every L1 obligation of the specification:
   ``rsp_ready_i`` is drawn at random each cycle without looking at any output.
 
 A test can also hold invalidations in the buffer of chosen L1s and release
-them together, which puts the acknowledges of several SMs on one cycle. A
+them together, which puts the acknowledges of several SMs on one cycle, and it
+can keep ``inv_credit_i`` of an L1 low for a set time, as an L1 whose buffer
+frees slowly would. A
 release waits for the acknowledges of every earlier store and atomic of the
 SM. Loads that hit in the L1 are checked like loads served by the slice. The
 L1 models and the memory model log the cycle of every invalidation,
@@ -624,6 +626,43 @@ Tests
        The 80 waiting reads of the readers (24 in the small build) are 2.5
        times (3 times) the places of a hold queue of one entry per SM
      - Requests that meet (credits or budget exhausted); R23
+   * - ``throttled_sm_store_budget``
+     - ``BUDGET`` 1 and ``WINDOW`` 20,000 are written right after reset and
+       are in effect 300 cycles later. SM 0 reads sector 0 of ``Cfg.Jobs``
+       plus 4 lines (36 large, 20 small) and SM 4 reads sector 0 of line M,
+       all delivered tracked. SM 7 stores to sector 1 of each of SM 0's
+       lines, so SM 0 receives one invalidation and the other stores wait for
+       its next window. 200 cycles later SM 4 stores to sector 1 of M, which
+       has no other sharer, and then reads sector 0 of M. The store and the
+       read must each be answered within 200 cycles of their issue, while SM
+       0 still has exactly one invalidation. The bound is over twice the
+       slowest store of a full mix from every SM (93 cycles in the large
+       build), and only two SMs send requests here. The reset values are then
+       written back, and each store of SM 7 must be answered after SM 0's
+       acknowledge of its line
+     - Requests (ports of other SMs not held back); Budget
+   * - ``throttled_sm_store_credit``
+     - As ``throttled_sm_store_budget``, with ``BUDGET`` and ``WINDOW`` at
+       their reset values and SM 0 keeping ``inv_credit_i`` low for 20,000
+       cycles from SM 7's stores on, so SM 0 receives ``Cfg.LinkCredits``
+       invalidations and the other stores wait for its credits. The same
+       bound of 200 cycles applies
+     - Requests (ports of other SMs not held back); Link credits
+   * - ``throttled_sm_store_mix``
+     - Two runs from one reset each, with the same program. Every SM other
+       than SM 0 and SM 7 first reads every sector of four lines of its own,
+       so it is their only sharer. SM 0 and SM 7 then set up the waiting
+       stores of ``throttled_sm_store_budget``, in the throttled run with
+       ``BUDGET`` 1 and ``WINDOW`` 20,000 and in the other with the reset
+       values. From 200 cycles after SM 7's stores the other SMs send reads
+       (60%) and masked stores (40%) to their own lines, with up to 8
+       requests outstanding and no L1 hits, and the responses that become
+       valid in the 4,000 cycles from 100 cycles later are counted. No
+       streaming SM may receive an invalidation, and SM 0 must still have
+       exactly one at the end of the throttled count. The throttled run's
+       responses per cycle must be at least 0.90 of the other run's, and both
+       figures are reported
+     - Requests (ports of other SMs not held back); Budget
    * - ``hunt_hot_set``
      - Every kind and scope from every SM on ``Cfg.Ways`` plus 1 lines of
        one set and one atomic line, with 25% system scope, L1s of 8 sectors,

@@ -193,10 +193,11 @@ struct PrivateStream {
     Rng rng(seed);
     int streamers = kCfg.num_sm - 2;
     int per_sm = static_cast<int>(4 * kMeasureCycles) / streamers + 64;
-    uint32_t set = kStreamSet;
+    // one set per sm keeps the final flush short
     for (int sm = 0; sm < kCfg.num_sm; sm++) {
       if (!streams(sm)) continue;
-      for (int i = 0; i < kOwnLines; i++) lines[sm].push_back(tb.fresh_line(set++));
+      for (int i = 0; i < kOwnLines; i++)
+        lines[sm].push_back(tb.fresh_line(kStreamSet + static_cast<uint32_t>(sm)));
       for (int i = 0; i < per_sm; i++) {
         StreamOp entry;
         entry.store = rng.range(0, 99) < 40;

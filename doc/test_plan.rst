@@ -70,14 +70,14 @@ follows every L1 obligation of the specification:
 A test can also hold invalidations in the buffer of chosen L1s and release
 them together, which puts the acknowledges of several SMs on one cycle, and it
 can keep ``inv_credit_i`` of an L1 low for a set time, as an L1 whose buffer
-frees slowly would. A
-release waits for the acknowledges of every earlier store and atomic of the
-SM. Loads that hit in the L1 are checked like loads served by the slice. The
-L1 models and the memory model log the cycle of every invalidation,
-acknowledge, AR handshake and last R beat by line, so that a test can time one
-event against another and show from the ports that its critical case was
-reached. A response is timed from the first cycle in which it is valid, not
-from its handshake, because the response port may be held not ready.
+frees slowly would. A release waits for the acknowledges of every earlier
+store and atomic of the SM. Loads that hit in the L1 are checked like loads
+served by the slice. The L1 models and the memory model log the cycle of every
+invalidation, acknowledge, AR handshake and last R beat by line, so that a test
+can time one event against another and show from the ports that its critical
+case was reached. A response is timed from the first cycle in which it is
+valid, not from its handshake, because the response port may be held not
+ready.
 
 Port monitor
 ~~~~~~~~~~~~

@@ -635,11 +635,11 @@ Tests
        its next window. 200 cycles later SM 4 stores to sector 1 of M, which
        has no other sharer, and then reads sector 0 of M. The store and the
        read must each be answered within 200 cycles of their issue, while SM
-       0 still has exactly one invalidation. The bound is over twice the
-       slowest store of a full mix from every SM (93 cycles in the large
-       build), and only two SMs send requests here. The reset values are then
-       written back, and each store of SM 7 must be answered after SM 0's
-       acknowledge of its line
+       0 still has exactly one invalidation. Only two SMs present requests,
+       so each needs a few cycles of arbitration and the unloaded hit latency,
+       and the bound is a wide margin over that and a hundredth of the
+       window. The reset values are then written back, and each store of SM 7
+       must be answered after SM 0's acknowledge of its line
      - Requests (ports of other SMs not held back); Budget
    * - ``throttled_sm_store_credit``
      - As ``throttled_sm_store_budget``, with ``BUDGET`` and ``WINDOW`` at

@@ -19,9 +19,9 @@ constexpr uint32_t kOwnSet = 8;
 constexpr uint32_t kHeldSet = 16;
 constexpr uint32_t kStreamSet = 64;
 
-// The store to the owner's line is a hit that needs no invalidation, so it is answered after arbitration
-// and a hit latency. The slowest store of a full mix from every SM took 93 cycles (large build), and only
-// two SMs send requests here, so 200 cycles cannot be reached without waiting for the throttled SM.
+// The owner's store is a hit that needs no invalidation, and only two sms present requests, so the store and
+// the read behind it each need a few cycles of arbitration and the unloaded hit latency of 10. The bound is a
+// wide margin over that and a hundredth of the window.
 constexpr uint64_t kBound = 200;
 
 constexpr int kOwnLines = 4;
@@ -50,7 +50,7 @@ int count_done(const std::vector<TrackerPtr>& requests) {
   return done;
 }
 
-// BUDGET and WINDOW are written right after reset, as the fault report does
+// written right after reset, and in effect from the next boundary of the 256-cycle reset window
 void start(Tb& tb, Pressure pressure) {
   boot(tb);
   bool budget = pressure == Pressure::kBudget;
@@ -114,8 +114,7 @@ void release(Tb& tb, Pressure pressure) {
 void check_held_stores(Tb& tb, const HeldStores& held, const char* name) {
   for (size_t i = 0; i < held.lines.size(); i++) {
     const TrackerPtr& store = held.stores[i];
-    if (!store->done) continue;
-    if (store->result.status != kStatusOk) continue;
+    if (!store->done || store->result.status != kStatusOk) continue;
     uint64_t ack = tb.l1[kThrottled]->ack_cycle(held.lines[i], held.issued);
     if (!ack || ack >= store->result.first_valid)
       ERROR("%s: sm%d's store to line %llx answered @%llu, sm%d's acknowledge %s", name, kWriter,
@@ -141,14 +140,15 @@ void owner_case(Tb& tb, Pressure pressure, const char* name) {
                        handler_of(store));
   tb.l1[kOwner]->load(own * kLineBytes, kScopeGpu, handler_of(read));
   uint64_t issued = tb.cycle;
-  for (uint64_t i = 0; i < kBound && !(store->done && read->done); i++) tb.step();
+  for (uint64_t i = 0; i < 2 * kBound && !(store->done && read->done); i++) tb.step();
   expect_held(tb, held, pressure, name);
-  if (!store->done)
-    ERROR("%s: sm%d's store to line %llx, which has no other sharer, is unanswered %llu cycles after its issue",
+  if (!store->done || store->result.first_valid - issued > kBound)
+    ERROR("%s: sm%d's store to line %llx, which has no other sharer, was not answered within %llu cycles of its "
+          "issue",
           name, kOwner, (unsigned long long)own, (unsigned long long)kBound);
-  if (!read->done)
-    ERROR("%s: sm%d's read of line %llx behind its store is unanswered %llu cycles after its issue", name, kOwner,
-          (unsigned long long)own, (unsigned long long)kBound);
+  if (!read->done || read->result.first_valid - issued > kBound)
+    ERROR("%s: sm%d's read of line %llx behind its store was not answered within %llu cycles of its issue", name,
+          kOwner, (unsigned long long)own, (unsigned long long)kBound);
 
   release(tb, pressure);
   std::vector<TrackerPtr> everything = held.stores;

@@ -1,9 +1,20 @@
 # times in ps, loads in fF
 set clock_period 3125
+
+# Every unit port faces a port of another unit or of the slice on the same
+# clock, so the maximum delays of the two sides of a boundary add up to the
+# period. The driving side gets the short share, because a unit output is
+# meant to leave a register. A port that reaches another port without a
+# register cannot meet this split and has to be registered.
 set input_delay_max [expr {0.30 * $clock_period}]
+set output_delay_max [expr {$clock_period - $input_delay_max}]
+
+# The output minimum is the input minimum negated, so that the 20 ps of hold
+# uncertainty stays free for the skew between units. The driving side carries
+# the 50 ps, because a register and the port buffer already provide most of
+# it, where the receiving side would need hold buffers on far more paths.
 set input_delay_min 50
-set output_delay_max [expr {0.30 * $clock_period}]
-set output_delay_min -20
+set output_delay_min [expr {-$input_delay_min}]
 
 # Layout sources this file a second time once the clock tree is built, with
 # port_reference naming the clock pin of the unit's register of median clock

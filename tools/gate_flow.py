@@ -188,7 +188,7 @@ def synth(args):
         tcl.write(f"set threads {args.threads or os.cpu_count()}\n")
         for name, values in (("libs", libs), ("lefs", lefs), ("sources", [Path(f).resolve() for f in files]),
                              ("defines", defines), ("includes", [Path(i).resolve() for i in includes]),
-                             ("parameters", args.parameter)):
+                             ("parameters", args.parameter), ("keep", args.keep)):
             tcl.write(f"set {name} {{{' '.join(str(v) for v in values)}}}\n")
 
     command = [*shlex.split(args.tool), "--run-record", out / "run.json", args.script, inputs]
@@ -224,6 +224,9 @@ def synth(args):
     print(f"slack {figures['estimate_slack_ps']} ps with the estimated layout, "
           f"{figures['report_slack_ps']} ps before buffering, area {figures['area_um2']} um2, "
           f"{figures['cells']} cells")
+    if args.netlist_only:
+        print("PASS: synthesis wrote the netlist; its timing is judged by a later step")
+        return
     if float(figures["estimate_slack_ps"]) < 0:
         fail("timing is not met")
     print("PASS: synthesis meets timing")
@@ -246,6 +249,8 @@ def main():
     synth_parser.add_argument("--reset", default="rst_ni")
     synth_parser.add_argument("--parameter", action="append", default=[], help="NAME=VALUE of the top")
     synth_parser.add_argument("--threads", type=int, default=0)
+    synth_parser.add_argument("--keep", action="append", default=[], help="module kept with the ports of its text")
+    synth_parser.add_argument("--netlist-only", action="store_true", help="no verdict on the estimated slack")
     synth_parser.add_argument("file_list")
     synth_parser.add_argument("sdc")
     synth_parser.add_argument("out")

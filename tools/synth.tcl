@@ -15,6 +15,9 @@ foreach include $includes {
 foreach parameter $parameters {
   lappend read_options -parameter $parameter
 }
+if {[llength $keep]} {
+  set_keep_hierarchy -ports {*}$keep
+}
 read_rtl -top $top -ignore_assertions {*}$read_options {*}$sources
 
 # equivalence checking needs registers in their written polarity

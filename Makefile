@@ -21,7 +21,7 @@ SDC := syn/bxw.sdc
 # a variable that a missing fragment should have defined stops its target only
 need = $(if $(strip $($(1))),,$(error $(1) is not defined: $(2) is missing))
 
-.PHONY: ci lint elab synth synth-l1 pnr gate-synth gate-test gate-xcheck mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab synth synth-l1 pnr pnr-top gate-synth gate-test gate-xcheck mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # coverage and formal run side by side; the test summary is repeated last, so
 # the closing line counts the tests
@@ -93,7 +93,24 @@ PNR_PARAMETERS_resp := Sources=3
 
 pnr:
 	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(UNIT)) || status=1; \
-	python3 syn/pnr/check.py $(addprefix $(PNR_BUILD)/,$(UNIT)) || status=1; exit $$status
+	python3 syn/pnr/check.py $(addprefix $(PNR_BUILD)/,$(UNIT)) || status=1; \
+	$(MAKE) --no-print-directory pnr-top || status=1; exit $$status
+
+# timing of the small build assembled from the routed units; a unit named in
+# PNR_STANDINS is timed from its synthesized module instead
+PNR_TOP := $(PNR_BUILD)/top
+PNR_STANDINS ?= tagpipe
+
+pnr-top:
+	$(call need,SYNTH_RUN,tools/tools.mk)
+	$(call need,PNR_STA,tools/pnr.mk)
+	rm -rf $(PNR_TOP)
+	@mkdir -p $(PNR_TOP)
+	$(SYNTH_RUN) --netlist-only --threads $(PNR_CORES) $(addprefix --keep bxw_,$(PNR_UNITS)) \
+	  rtl/bxw_small.f $(SDC) $(PNR_TOP)/synth > $(PNR_TOP)/synth.out 2>&1 || \
+	  { tail -20 $(PNR_TOP)/synth.out; exit 1; }
+	python3 syn/pnr/assemble.py --build $(PNR_BUILD) --units "$(PNR_UNITS)" --standins "$(PNR_STANDINS)" \
+	  --sta "$(PNR_STA)" --sdc $(SDC)
 
 pnr-unit-%:
 	$(call need,SYNTH_RUN,tools/tools.mk)

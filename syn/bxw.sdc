@@ -25,8 +25,10 @@ if {![info exists port_reference]} {
   # Setup takes jitter and skew. A hold check launches and captures on one
   # edge, so jitter drops out, and 20 ps is kept for the skew between the tree
   # branches of two units, which the layout of one unit does not see.
-  set_clock_uncertainty -setup 60 [get_clocks clk_i]
-  set_clock_uncertainty -hold 20 [get_clocks clk_i]
+  set setup_uncertainty 60
+  set hold_uncertainty 20
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_i]
+  set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_i]
 }
 
 # The crossbar, memory and apb sides sit on the same clock, and the flops that

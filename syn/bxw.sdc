@@ -9,12 +9,12 @@ set clock_period 3125
 set input_delay_max [expr {0.30 * $clock_period}]
 set output_delay_max [expr {$clock_period - $input_delay_max}]
 
-# The output minimum is the input minimum negated, so that the 20 ps of hold
-# uncertainty stays free for the skew between units. The driving side carries
-# the 50 ps, because a register and the port buffer already provide most of
-# it, where the receiving side would need hold buffers on far more paths.
-set input_delay_min 50
-set output_delay_min [expr {-$input_delay_min}]
+# The input minimum is the output minimum negated, so that the 20 ps of hold
+# uncertainty stays free for the skew between units. Both sides take 20 ps,
+# because nearly every unit output leaves a register through the port buffer
+# in less than 50 ps at the fast corner, while few input paths are that short.
+set output_delay_min -20
+set input_delay_min [expr {-$output_delay_min}]
 
 # Layout sources this file a second time once the clock tree is built, with
 # port_reference naming the clock pin of the unit's register of median clock

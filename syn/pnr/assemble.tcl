@@ -21,8 +21,10 @@ source $::env(SDC_FILE)
 set standins $::env(STANDINS)
 
 # The top's own cells and nets are not laid out, so the released reset, one
-# unbuffered net here, is not timed. Each unit times its rst_ni port.
+# unbuffered net here, is not timed. Each unit times its rst_ni port. The raw
+# reset of the slice reaches only the synchronizer, whose release is not timed.
 set_false_path -from [get_cells -quiet {u_reset_sync.*}]
+set_false_path -from [get_ports rst_ni]
 
 # each unit clock pin starts a clock of its own, so that the top wire is left out
 foreach {instance netlist parasitics} $::env(UNITS) {

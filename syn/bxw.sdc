@@ -1,9 +1,20 @@
 # times in ps, loads in fF
 set clock_period 3125
+
+# Every unit port faces a port of another unit or of the slice on the same
+# clock, so the maximum delays of the two sides of a boundary add up to the
+# period. The driving side gets the short share, because a unit output is
+# meant to leave a register. A port that reaches another port without a
+# register cannot meet this split and has to be registered.
 set input_delay_max [expr {0.30 * $clock_period}]
-set input_delay_min 50
-set output_delay_max [expr {0.30 * $clock_period}]
+set output_delay_max [expr {$clock_period - $input_delay_max}]
+
+# The input minimum is the output minimum negated, so that the 20 ps of hold
+# uncertainty stays free for the skew between units. Both sides take 20 ps,
+# because nearly every unit output leaves a register through the port buffer
+# in less than 50 ps at the fast corner, while few input paths are that short.
 set output_delay_min -20
+set input_delay_min [expr {-$output_delay_min}]
 
 # Layout sources this file a second time once the clock tree is built, with
 # port_reference naming the clock pin of the unit's register of median clock
@@ -14,8 +25,10 @@ if {![info exists port_reference]} {
   # Setup takes jitter and skew. A hold check launches and captures on one
   # edge, so jitter drops out, and 20 ps is kept for the skew between the tree
   # branches of two units, which the layout of one unit does not see.
-  set_clock_uncertainty -setup 60 [get_clocks clk_i]
-  set_clock_uncertainty -hold 20 [get_clocks clk_i]
+  set setup_uncertainty 60
+  set hold_uncertainty 20
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_i]
+  set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_i]
 }
 
 # The crossbar, memory and apb sides sit on the same clock, and the flops that

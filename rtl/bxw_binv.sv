@@ -60,6 +60,10 @@ module bxw_binv
     output logic                      credit_return_o,
     output logic                      unblock_o,
 
+    // sms that could not take one more invalidation now
+    output logic [Cfg.NumSm-1:0] sm_blocked_o,
+    output logic                 sm_unblock_o,
+
     // sm links
     output logic inv_valid_o [Cfg.NumSm],
     output inv_t inv_o       [Cfg.NumSm],
@@ -179,6 +183,10 @@ module bxw_binv
   logic                           evict_offer_ok;
   logic                           token_low;
   logic                           read_released;
+  logic     [          NumSm-1:0] queued;
+  logic     [          NumSm-1:0] sm_blocked;
+  logic     [          NumSm-1:0] blocked_last_q;
+  logic     [           Jobs-1:0] job_blocked;
   logic     [      SlotWidth-1:0] held_slot_offer;
   logic                           held_slot_ok;
 
@@ -268,10 +276,31 @@ module bxw_binv
     job_created = create && job_status_index_i == JobIdWidth'(command_index);
     victim_created = create && victim_status_index_i == JobIdWidth'(command_index);
     job_status_o.live = 32'(job_status_index_i) < Jobs && (live[job_index] || job_created);
+    job_status_o.blocked = job_status_o.live && job_blocked[job_index];
     job_status_o.line = line_q[job_index];
     victim_status_o.live = 32'(victim_status_index_i) < Jobs &&
         (live[victim_index] || victim_created);
+    victim_status_o.blocked = victim_status_o.live && job_blocked[victim_index];
     victim_status_o.line = line_q[victim_index];
+  end
+
+  // jobs with an invalidation still to send to a blocked sm, the registered command's included
+  always_comb begin
+    for (int unsigned job = 0; job < Jobs; job++) begin
+      job_blocked[job] = ((send_q[job] | (command_valid_q && command_index == JobIndexWidth'(job) ?
+                                          command_sms : '0)) & sm_blocked) != '0;
+    end
+  end
+
+  assign queued = command_valid_q ? command_sms : '0;
+
+  // an sm that was blocked is free again, so the stores that wait for one may try again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_last_q <= '0;
+    end else begin
+      blocked_last_q <= sm_blocked;
+    end
   end
 
   // acknowledges and sends by job
@@ -498,8 +527,10 @@ module bxw_binv
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .pending_i   (pending),
+      .queued_i    (queued),
       .job_line_i  (line_q),
       .sent_o      (sent),
+      .blocked_o   (sm_blocked),
       .inv_valid_o (inv_valid_o),
       .inv_o       (inv_o),
       .inv_credit_i(inv_credit_i),
@@ -518,6 +549,8 @@ module bxw_binv
   assign job_done_valid_o = free_valid;
   assign job_done_index_o = JobIdWidth'(free_index);
   assign unblock_o        = read_released || evict_retired_q;
+  assign sm_blocked_o     = sm_blocked;
+  assign sm_unblock_o     = (blocked_last_q & ~sm_blocked) != '0;
   assign low_budget_o     = low_budget_q;
 
 `ifndef SYNTHESIS

@@ -14,8 +14,10 @@ module bxw_binv_send
 
     // jobs with a send bit, one vector per sm
     input  logic [     Cfg.Jobs-1:0] pending_i [Cfg.NumSm],
+    input  logic [    Cfg.NumSm-1:0] queued_i,
     input  logic [LineAddrWidth-1:0] job_line_i[ Cfg.Jobs],
     output logic [     Cfg.Jobs-1:0] sent_o    [Cfg.NumSm],
+    output logic [    Cfg.NumSm-1:0] blocked_o,
 
     // sm links
     output logic inv_valid_o [Cfg.NumSm],
@@ -33,6 +35,7 @@ module bxw_binv_send
   localparam int unsigned Jobs = Cfg.Jobs;
   localparam int unsigned NumSm = Cfg.NumSm;
   localparam int unsigned CreditWidth = $clog2(Cfg.LinkCredits + 1);
+  localparam int unsigned WaitingWidth = $clog2(Cfg.Jobs + 2);
 
   logic                   started_q;
   logic [BudgetWidth-1:0] window_left_q;
@@ -41,6 +44,7 @@ module bxw_binv_send
   logic                   boundary;
   logic [      NumSm-1:0] send;
   logic [      NumSm-1:0] low;
+  logic [      NumSm-1:0] blocked_q;
   logic [    SmIdWidth:0] sent_count_q;
 
   // an invalidation chosen in one cycle is on the port in the next, so the
@@ -120,6 +124,7 @@ module bxw_binv_send
     logic                     inv_valid_q;
     logic [LineAddrWidth-1:0] inv_line_q;
     logic [JobIndexWidth-1:0] inv_job_q;
+    logic [ WaitingWidth-1:0] waiting;
 
     bxw_rr_arb #(
         .Requesters(Jobs)
@@ -144,15 +149,21 @@ module bxw_binv_send
       end
     end
 
+    // An sm is blocked while the invalidations waiting for it, the registered command's
+    // included, use up its tokens or its link credits, so one more could not leave now.
+    assign waiting = WaitingWidth'($countones(pending_i[sm])) + WaitingWidth'(queued_i[sm]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        credit_q    <= CreditWidth'(Cfg.LinkCredits);
-        token_q     <= '0;
-        inv_valid_q <= 1'b0;
+        credit_q      <= CreditWidth'(Cfg.LinkCredits);
+        token_q       <= '0;
+        inv_valid_q   <= 1'b0;
+        blocked_q[sm] <= 1'b0;
       end else begin
-        credit_q    <= credit_q - CreditWidth'(send[sm]) + CreditWidth'(inv_credit_i[sm]);
-        token_q     <= boundary ? budget_i : token - BudgetWidth'(send[sm]);
-        inv_valid_q <= send[sm];
+        credit_q      <= credit_q - CreditWidth'(send[sm]) + CreditWidth'(inv_credit_i[sm]);
+        token_q       <= boundary ? budget_i : token - BudgetWidth'(send[sm]);
+        inv_valid_q   <= send[sm];
+        blocked_q[sm] <= 32'(waiting) >= 32'(token) || 32'(waiting) >= 32'(credit_q);
       end
     end
 
@@ -236,6 +247,7 @@ module bxw_binv_send
 
   assign token_low_o  = low != '0;
   assign sent_count_o = sent_count_q;
+  assign blocked_o    = blocked_q;
 
 `ifndef SYNTHESIS
   a_settings_nonzero :

@@ -23,6 +23,8 @@ module bxw_ingress
     input op_t                          replay_op_i,
     input logic                         retire_i,
     input logic [CreditReturnWidth-1:0] credit_return_i,
+    input logic                         credit_take_i,
+    output logic                        credit_ok_o,
     input logic                         fill_end_i,
     input logic                         fill_error_i,
     input logic [    LineAddrWidth-1:0] fill_end_line_i,
@@ -37,7 +39,8 @@ module bxw_ingress
     input logic                             init_done_i,
     input logic                             unblock_i,
     input logic [pool_count_width(Cfg)-1:0] pool_release_i,
-    input logic                             hold_release_i
+    input logic                             hold_release_i,
+    input logic                             sm_unblock_i
 );
 
   // eight sms share one group register, which splits the 32-way choice into
@@ -71,13 +74,7 @@ module bxw_ingress
   logic [          Groups-1:0] winner_ready;
   req_t                        winner_req        [     Groups];
   logic [   MaxSetIdWidth-1:0] winner_set        [     Groups];
-  logic [          Groups-1:0] winner_credit;
   logic [          Groups-1:0] winner_aged;
-  logic [          Groups-1:0] credit_want;
-  logic [          Groups-1:0] credit_allow;
-  logic [          Groups-1:0] credit_take;
-  logic [          Groups-1:0] credit_first;
-  logic                        credit_rotate;
 
   logic                        replay_head_valid;
   op_t                         replay_head_op;
@@ -104,6 +101,7 @@ module bxw_ingress
   logic [  HoldCountWidth-1:0] hold_count;
   logic                        hold_waiting;
   logic                        hold_evicts;
+  logic                        hold_wake;
   logic                        shared_valid      [SharedDepth];
   logic [   LineAddrWidth-1:0] shared_line       [SharedDepth];
   logic [        SeqWidth-1:0] shared_seq        [SharedDepth];
@@ -134,7 +132,7 @@ module bxw_ingress
   logic [        SeqWidth-1:0] seq_q;
 
   logic [     CreditWidth-1:0] credit_count_q;
-  logic [     CreditWidth-1:0] credits_taken;
+  logic                        credit_wake;
 
   // intake opens one cycle after the tag ram walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,14 +178,10 @@ module bxw_ingress
         .pop_o               (sm_pop[FirstSm+:Members]),
         .replay_entry_valid_i(shared_valid),
         .replay_entry_line_i (shared_line),
-        .credit_want_o       (credit_want[g]),
-        .credit_allow_i      (credit_allow[g]),
-        .credit_take_o       (credit_take[g]),
         .winner_valid_o      (winner_valid[g]),
         .winner_ready_i      (winner_ready[g]),
         .winner_req_o        (winner_req[g]),
         .winner_set_o        (winner_set[g]),
-        .winner_credit_o     (winner_credit[g]),
         .winner_aged_o       (winner_aged[g])
     );
   end
@@ -205,8 +199,9 @@ module bxw_ingress
   // verilator lint_on UNUSEDSIGNAL
 
   // replay queues
-  // A request that waits for a job, a read slot or an eviction job, or for an older request of
-  // such a line, goes to the hold queue, which only a released read slot or eviction job opens.
+  // A request that waits for a job, a read slot, an eviction job, an issue credit or a blocked
+  // sm, or for an older request of such a line, goes to the hold queue. Only a released read slot
+  // or eviction job, a returned credit or an sm that is no longer blocked opens it.
   // The port of an sm is held back from the push until each of its waiting requests has left T3
   // without coming back to the hold queue. An sm also takes no request from its port while
   // SmLiveOps of its requests are live, so its waiters always fit in its share of the hold queue.
@@ -214,7 +209,7 @@ module bxw_ingress
     assign hold_line_match[e] = hold_valid[e] && hold_line[e] == replay_op_i.line;
   end
 
-  assign hold_wait = replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob} ||
+  assign hold_wait = replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob, WaitSm, WaitCredit} ||
       (replay_op_i.replay_wait == WaitOrder && hold_line_match != '0);
   assign hold_owner = retire_i && flight_head.from_hold;
   assign hold_push = replay_valid_i && hold_wait;
@@ -340,7 +335,7 @@ module bxw_ingress
       .rst_ni         (rst_ni),
       .push_i         (hold_push),
       .push_op_i      (replay_op_i),
-      .unblock_i      (hold_release_i),
+      .unblock_i      (hold_wake),
       .pool_release_i ('0),
       .pool_return_i  (1'b0),
       .fill_end_i     (fill_end_i),
@@ -426,7 +421,6 @@ module bxw_ingress
     new_op.line    = new_req.addr[AddrWidth-1:LineOffsetWidth];
     new_op.set     = new_set;
     new_op.seq     = seq_q;
-    new_op.credit  = (winner_credit & group_grant) != '0;
 
     reissue_op     = replay_head_op;
     reissue_op.src = SrcReplay;
@@ -471,45 +465,19 @@ module bxw_ingress
     end
   end
 
-  // credits are taken as a request enters its group register, and group g
-  // takes one only while more than its rank are left, so the takers of one
-  // cycle never outnumber the count
-  always_comb begin
-    credits_taken = '0;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      credits_taken = credits_taken + CreditWidth'(credit_take[g]);
-    end
-  end
-
-  // the ranks move on only when the first group takes a credit or wants none,
-  // so credits that come back on a fixed beat cannot all go to one group
-  assign credit_rotate = (credit_first & (credit_take | ~credit_want)) != '0;
-
-  for (genvar g = 0; g < Groups; g++) begin : gen_credit_rank
-    logic [GroupIndexWidth-1:0] rank_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rank_q <= GroupIndexWidth'(g);
-      end else if (credit_rotate) begin
-        if (rank_q == '0) begin
-          rank_q <= GroupIndexWidth'(Groups - 1);
-        end else begin
-          rank_q <= rank_q - 1'b1;
-        end
-      end
-    end
-
-    assign credit_first[g] = (rank_q == '0);
-    assign credit_allow[g] = (credit_count_q > CreditWidth'(rank_q));
-  end
+  // Issue credits are taken at T3 alone, at most one per cycle, so the registered count is
+  // exact there. A store sent back for want of a credit saw the count at zero, and the count
+  // stays at zero until the next return, which therefore wakes the hold queue.
+  assign credit_ok_o = credit_count_q != '0;
+  assign credit_wake = credit_count_q == '0 && credit_return_i != '0;
+  assign hold_wake = hold_release_i || sm_unblock_i || credit_wake;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_count_q <= CreditWidth'(Cfg.IssueCredits);
     end else begin
       credit_count_q <= CreditWidth'(CreditSumWidth'(credit_count_q) -
-                                     CreditSumWidth'(credits_taken) +
+                                     CreditSumWidth'(credit_take_i) +
                                      CreditSumWidth'(credit_return_i));
     end
   end
@@ -600,15 +568,13 @@ module bxw_ingress
         "bxw_ingress: %0d issue credits, more than %0d", $sampled(credit_count_q), Cfg.IssueCredits
     );
 
-  one_first_credit_rank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(credit_first))
-  else $error("bxw_ingress: issue credit ranks are not a rotation");
+  credit_taken_from_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take_i |-> credit_count_q != '0)
+  else $error("bxw_ingress: issue credit taken with none left");
 
-  stores_carry_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (issue_valid_o && (issue_op_o.req.kind inside {ReqWrite, ReqAtomic}))
-                   |-> issue_op_o.credit)
-  else $error("bxw_ingress: store or atomic issued without a credit");
+  requests_issued_without_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o |-> !issue_op_o.credit)
+  else $error("bxw_ingress: request issued holding an issue credit");
 `endif
 
 endmodule

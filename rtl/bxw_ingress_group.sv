@@ -26,17 +26,11 @@ module bxw_ingress_group
     input logic                     replay_entry_valid_i[HazardEntries],
     input logic [LineAddrWidth-1:0] replay_entry_line_i [HazardEntries],
 
-    // issue credits
-    output logic credit_want_o,
-    input  logic credit_allow_i,
-    output logic credit_take_o,
-
     // group winner register
     output logic                     winner_valid_o,
     input  logic                     winner_ready_i,
     output req_t                     winner_req_o,
     output logic [MaxSetIdWidth-1:0] winner_set_o,
-    output logic                     winner_credit_o,
     output logic                     winner_aged_o
 );
 
@@ -47,7 +41,6 @@ module bxw_ingress_group
 
   req_t                        head            [Members];
   logic [         Members-1:0] head_present;
-  logic [         Members-1:0] needs_credit;
   logic [         Members-1:0] hazard;
   logic [         Members-1:0] aged;
   logic [         Members-1:0] eligible;
@@ -65,7 +58,6 @@ module bxw_ingress_group
   logic                        winner_valid_q;
   req_t                        winner_req_q;
   logic [   MaxSetIdWidth-1:0] winner_set_q;
-  logic                        winner_credit_q;
   logic                        winner_aged_q;
 
   // per-sm queues and head state
@@ -108,7 +100,6 @@ module bxw_ingress_group
     );
 
     assign head_present[m] = !empty;
-    assign needs_credit[m] = (head[m].kind == ReqWrite) || (head[m].kind == ReqAtomic);
 
     // Compare the head with the shared queue only, on a partial line address. A head of a line
     // in the hold queue is issued and sent back for order at T3, which holds its own port.
@@ -133,7 +124,7 @@ module bxw_ingress_group
   end
 
   // arbitration with age escape
-  assign eligible = head_present & ~hazard & ~(needs_credit &{Members{!credit_allow_i}});
+  assign eligible = head_present & ~hazard;
   assign arbiter_req = ((eligible & aged) != '0) ? (eligible & aged) : eligible;
   assign load = (eligible != '0) && (!winner_valid_q || winner_ready_i);
   assign pop = grant & {Members{load}};
@@ -171,21 +162,17 @@ module bxw_ingress_group
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      winner_req_q    <= selected;
-      winner_set_q    <= set_hash(Cfg, selected.addr[AddrWidth-1:LineOffsetWidth]);
-      winner_credit_q <= (needs_credit & grant) != '0;
-      winner_aged_q   <= (aged & grant) != '0;
+      winner_req_q  <= selected;
+      winner_set_q  <= set_hash(Cfg, selected.addr[AddrWidth-1:LineOffsetWidth]);
+      winner_aged_q <= (aged & grant) != '0;
     end
   end
 
-  assign pop_o           = pop;
-  assign credit_want_o   = (head_present & ~hazard & needs_credit) != '0;
-  assign credit_take_o   = load && ((needs_credit & grant) != '0);
-  assign winner_valid_o  = winner_valid_q;
-  assign winner_req_o    = winner_req_q;
-  assign winner_set_o    = winner_set_q;
-  assign winner_credit_o = winner_credit_q;
-  assign winner_aged_o   = winner_aged_q;
+  assign pop_o          = pop;
+  assign winner_valid_o = winner_valid_q;
+  assign winner_req_o   = winner_req_q;
+  assign winner_set_o   = winner_set_q;
+  assign winner_aged_o  = winner_aged_q;
 
 `ifndef SYNTHESIS
   for (genvar m = 0; m < Members; m++) begin : gen_port_checks
@@ -241,10 +228,6 @@ module bxw_ingress_group
   no_take_without_winner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) winner_ready_i |-> winner_valid_o)
   else $error("bxw_ingress: group winner taken while empty");
-
-  credit_only_when_allowed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take_o |-> credit_allow_i)
-  else $error("bxw_ingress: issue credit taken while not allowed");
 `endif
 
 endmodule

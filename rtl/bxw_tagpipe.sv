@@ -36,6 +36,8 @@ module bxw_tagpipe
     output logic                        retire_o,
     output logic                        unblock_o,
     output logic [CreditCountWidth-1:0] credit_return_o,
+    output logic                        credit_take_o,
+    input  logic                        credit_ok_i,
     output logic                        fill_end_o,
     output logic                        fill_error_o,
     output logic [   LineAddrWidth-1:0] fill_end_line_o,
@@ -88,7 +90,10 @@ module bxw_tagpipe
     output logic        [JobIndexWidth-1:0] job_status_index_o,
     input  job_status_t                     job_status_i,
     output logic        [JobIndexWidth-1:0] victim_status_index_o,
+    // the victim lookup needs no blocked flag
+    // verilator lint_off UNUSEDSIGNAL
     input  job_status_t                     victim_status_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // job offers and commands
     input  logic                          job_ok_i,
@@ -96,6 +101,7 @@ module bxw_tagpipe
     input  logic                          evict_job_ok_i,
     input  logic     [HeldIndexWidth-1:0] held_index_i,
     input  logic                          read_hold_ok_i,
+    input  logic     [     Cfg.NumSm-1:0] sm_blocked_i,
     output logic                          job_valid_o,
     output job_cmd_t                      job_cmd_o,
 
@@ -613,7 +619,6 @@ module bxw_tagpipe
 
   // outcome, new set word and commands
   replay_wait_e replay_wait;
-  logic         alloc_credit;
 
   bxw_tagpipe_decide #(
       .Cfg  (Cfg),
@@ -643,6 +648,7 @@ module bxw_tagpipe
       .tracker_hit_i       (t3_tracker_hit_q),
       .own_job_hit_i       (own_job_hit),
       .own_job_live_i      (own_job_live),
+      .own_job_blocked_i   (job_status_i.blocked),
       .own_job_index_i     (job_status_index_o),
       .victim_job_live_i   (victim_job_live),
       .victim_job_index_i  (victim_status_index_o),
@@ -657,6 +663,8 @@ module bxw_tagpipe
       .evict_job_ok_i      (evict_ready),
       .held_index_i        (held_index_i),
       .read_hold_ok_i      (read_hold_ok_i),
+      .credit_ok_i         (credit_ok_i),
+      .sm_blocked_i        (sm_blocked_i),
       .share_mode_i        (share_mode_i),
       .check_drop_i        (check_drop_i),
       .epoch_i             (epoch_i),
@@ -680,7 +688,7 @@ module bxw_tagpipe
       .cmd_valid_o         (cmd_valid_o),
       .cmd_o               (cmd_o),
       .credit_return_o     (credit_return_o),
-      .alloc_credit_o      (alloc_credit),
+      .credit_take_o       (credit_take_o),
       .share_update_valid_o(share_update_valid_o),
       .mark_valid_o        (mark_valid_o),
       .events_o            (events_o)
@@ -737,7 +745,7 @@ module bxw_tagpipe
     target.mask = t3_req.mask;
     target.amo_op = t3_req.amo_op;
     target.amo_size = t3_req.amo_size;
-    target.credit = t3_op_q.credit && !alloc_credit;
+    target.credit = credit_take_o;
     target.pool = MaxPoolIdWidth'(pool_index_i);
   end
 

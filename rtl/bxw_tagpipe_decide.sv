@@ -45,6 +45,7 @@ module bxw_tagpipe_decide
     input logic                     tracker_hit_i,
     input logic                     own_job_hit_i,
     input logic                     own_job_live_i,
+    input logic                     own_job_blocked_i,
     input logic [JobIndexWidth-1:0] own_job_index_i,
     input logic                     victim_job_live_i,
     input logic [JobIndexWidth-1:0] victim_job_index_i,
@@ -61,6 +62,8 @@ module bxw_tagpipe_decide
     input logic                      evict_job_ok_i,
     input logic [HeldIndexWidth-1:0] held_index_i,
     input logic                      read_hold_ok_i,
+    input logic                      credit_ok_i,
+    input logic [     Cfg.NumSm-1:0] sm_blocked_i,
 
     // region mode, filters and epoch
     input line_mode_e                  share_mode_i,
@@ -88,7 +91,7 @@ module bxw_tagpipe_decide
     output logic                                cmd_valid_o,
     output data_cmd_t                           cmd_o,
     output logic         [CreditCountWidth-1:0] credit_return_o,
-    output logic                                alloc_credit_o,
+    output logic                                credit_take_o,
     output logic                                share_update_valid_o,
     output logic                                mark_valid_o,
     output events_t                             events_o
@@ -160,6 +163,11 @@ module bxw_tagpipe_decide
   logic                              frame_fill_ok;
   logic                              fill_keep;
   outcome_e                          outcome;
+  outcome_e                          outcome_found;
+  replay_wait_e                      wait_found;
+  logic                              credit_need;
+  logic                              sm_wait;
+  logic                              credit_wait;
   way_t       [        Cfg.Ways-1:0] new_word;
   logic                              word_update;
   logic       [      SectorBits-1:0] fill_data;
@@ -227,54 +235,76 @@ module bxw_tagpipe_decide
   assign fill_keep = !check_drop_i && !mshr_live_i && !tracker_hit_i && !own_job_live_i &&
                      !older_replay_i && (line_hit_i ? resident_fill_ok : frame_fill_ok);
 
-  // outcome
+  // outcome from the line and the resources
   always_comb begin
-    outcome = OutcomeIdle;
-    replay_wait_o = WaitMshr;
+    outcome_found = OutcomeIdle;
+    wait_found = WaitMshr;
     if (valid_i) begin
       unique case (op_i.op_type)
-        OpFillDone: outcome = OutcomeFillDone;
-        OpTarget:   outcome = OutcomeAccess;
-        OpJobDone:  outcome = OutcomeJobDone;
+        OpFillDone: outcome_found = OutcomeFillDone;
+        OpTarget:   outcome_found = OutcomeAccess;
+        OpJobDone:  outcome_found = OutcomeJobDone;
         default: begin
           if (victim_fill_i) begin
-            outcome = fill_keep ? OutcomeKeep : OutcomeRespond;
+            outcome_found = fill_keep ? OutcomeKeep : OutcomeRespond;
           end else if (!access_i) begin
-            outcome = OutcomeRespond;
+            outcome_found = OutcomeRespond;
           end else if (older_replay_i) begin
-            outcome = OutcomeReplay;
-            replay_wait_o = WaitOrder;
+            outcome_found = OutcomeReplay;
+            wait_found = WaitOrder;
           end else if (fill_failed) begin
-            outcome = OutcomeRespond;
+            outcome_found = OutcomeRespond;
           end else if (mshr_live_i) begin
-            outcome = append_ok_i ? OutcomeAppend : OutcomeReplay;
-            replay_wait_o = pool_short_i ? WaitPool : WaitMshr;
+            outcome_found = append_ok_i ? OutcomeAppend : OutcomeReplay;
+            wait_found = pool_short_i ? WaitPool : WaitMshr;
           end else if (system_atomic) begin
-            outcome = remove_ready_i && (!remove_create || evict_job_ok_i) ? OutcomeRemove :
+            outcome_found = remove_ready_i && (!remove_create || evict_job_ok_i) ? OutcomeRemove :
                                                                             OutcomeReplay;
           end else if (sector_hit) begin
-            outcome = read && own_job_live_i && !read_hold_ok_i ? OutcomeReplay : OutcomeAccess;
-            replay_wait_o = WaitReadHold;
+            outcome_found = read && own_job_live_i && !read_hold_ok_i ? OutcomeReplay : OutcomeAccess;
+            wait_found = WaitReadHold;
             if (system_store && !through_ready_i) begin
-              outcome = OutcomeReplay;
-              replay_wait_o = WaitMshr;
+              outcome_found = OutcomeReplay;
+              wait_found = WaitMshr;
             end
           end else if (alloc_ready_i && (!evict_create || evict_job_ok_i)) begin
-            outcome = system_store ? OutcomeFetch : OutcomeAllocate;
+            outcome_found = system_store ? OutcomeFetch : OutcomeAllocate;
           end else begin
             // a shared victim without an eviction job is chosen again once, with the
             // preference for lines without sharers, before the miss waits for a job
-            outcome = OutcomeReplay;
+            outcome_found = OutcomeReplay;
             if (!alloc_ready_i) begin
-              replay_wait_o = pool_short_i ? WaitPool : WaitMshr;
+              wait_found = pool_short_i ? WaitPool : WaitMshr;
             end else if (unshared_way_i && op_i.replay_wait != WaitVictim) begin
-              replay_wait_o = WaitVictim;
+              wait_found = WaitVictim;
             end else begin
-              replay_wait_o = WaitEvictJob;
+              wait_found = WaitEvictJob;
             end
           end
         end
       endcase
+    end
+  end
+
+  // A store or atomic takes an issue credit here when it will be held on a job or queued on a
+  // miss. It waits in the hold queue instead while the job would name a blocked sm, or while no
+  // credit is left, so no credit waits for the next window of a throttled sm.
+  assign credit_need = request && write &&
+      ((outcome_found == OutcomeAccess && write_held) || outcome_found == OutcomeAppend ||
+       (outcome_found == OutcomeAllocate && !new_frame && other_sharers != '0));
+  assign sm_wait = credit_need && ((other_sharers & sm_blocked_i) != '0 ||
+                                   (own_job_live_i && own_job_blocked_i));
+  assign credit_wait = credit_need && !credit_ok_i;
+
+  always_comb begin
+    outcome = outcome_found;
+    replay_wait_o = wait_found;
+    if (sm_wait) begin
+      outcome = OutcomeReplay;
+      replay_wait_o = WaitSm;
+    end else if (credit_wait) begin
+      outcome = OutcomeReplay;
+      replay_wait_o = WaitCredit;
     end
   end
 
@@ -561,19 +591,14 @@ module bxw_tagpipe_decide
 
   // A store or atomic that allocates with no other sharer cannot need a job when its target is
   // performed: every later request of the line meets the mshr, the fill-done pass serves no read
-  // ahead of the first target, and the line read waits for the live job of the line. Its credit is
-  // returned now, so a store miss does not hold a credit for the memory latency.
-  assign alloc_credit_o = outcome == OutcomeAllocate && write && op_i.credit &&
-                          (new_frame || other_sharers == '0);
+  // ahead of the first target, and the line read waits for the live job of the line. It takes no
+  // credit. Only targets carry a credit into T3, and one that is not held gives it back here.
+  assign credit_take_o = fire_i && credit_need && !sm_wait && credit_ok_i;
 
-  // a held store or atomic gets its credit back from the invalidation unit on release
   always_comb begin
     credit_return_o = '0;
-    if (fire_i && op_i.credit) begin
-      if (outcome == OutcomeRespond || outcome == OutcomeKeep || outcome == OutcomeRemove ||
-          (outcome == OutcomeAccess && !(write && write_held)) || alloc_credit_o) begin
-        credit_return_o = CreditCountWidth'(1);
-      end
+    if (fire_i && op_i.op_type == OpTarget && op_i.credit && !(write && write_held)) begin
+      credit_return_o = CreditCountWidth'(1);
     end
     if (fire_i && outcome == OutcomeFillDone && op_i.error) begin
       credit_return_o = fill_credits;
@@ -701,13 +726,38 @@ module bxw_tagpipe_decide
 
   store_job_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_valid_o && job_cmd_o.create && job_cmd_o.store |-> op_i.credit && job_ok_i)
+    job_valid_o && job_cmd_o.create && job_cmd_o.store |-> (op_i.credit || credit_take_o) && job_ok_i)
   else $error("bxw_tagpipe: store job created without its credit or a free job");
 
   held_write_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fire_i && outcome == OutcomeAccess && write && write_held |-> op_i.credit)
+    fire_i && outcome == OutcomeAccess && write && write_held |-> op_i.credit || credit_take_o)
   else $error("bxw_tagpipe: store or atomic held on a job without its credit");
+
+  queued_write_has_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write && (append_o || (fire_i && outcome == OutcomeAllocate && line_hit_i && other_sharers != '0))
+      |-> credit_take_o)
+  else $error("bxw_tagpipe: store or atomic queued on a shared line without a credit");
+
+  requests_carry_no_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && request |-> !op_i.credit)
+  else $error("bxw_tagpipe: request reached T3 holding an issue credit");
+
+  credit_taken_only_when_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take_o |-> credit_ok_i && request && write)
+  else $error("bxw_tagpipe: issue credit taken while none was left");
+
+  credit_never_waits_for_blocked_sm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credit_take_o |-> (other_sharers & sm_blocked_i) == '0 && !(own_job_live_i && own_job_blocked_i))
+  else $error("bxw_tagpipe: issue credit taken for a job that waits for a blocked sm");
+
+  waiting_write_holds_no_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    replay_o && replay_wait_o inside {WaitSm, WaitCredit} |-> credit_need && !credit_take_o &&
+      !job_valid_o && !cmd_valid_o)
+  else $error("bxw_tagpipe: store or atomic sent back to wait took a credit or a command");
 
   eviction_job_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

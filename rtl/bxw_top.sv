@@ -109,6 +109,8 @@ module bxw_top
   op_t                                      replay_op;
   logic                                     retire;
   logic         [    CreditReturnWidth-1:0] credit_return;
+  logic                                     credit_take;
+  logic                                     credit_ok;
   logic         [        LineAddrWidth-1:0] order_line;
   logic         [             SeqWidth-1:0] order_seq;
   logic                                     order_match;
@@ -196,6 +198,8 @@ module bxw_top
   rsp_t                                     held_rsp;
   logic                                     binv_credit_return;
   logic                                     binv_unblock;
+  logic         [            Cfg.NumSm-1:0] sm_blocked;
+  logic                                     sm_unblock;
   logic                                     low_budget;
   logic         [              SmIdWidth:0] back_inv_count;
 
@@ -330,6 +334,8 @@ module bxw_top
       .replay_op_i     (replay_op),
       .retire_i        (retire),
       .credit_return_i (credit_return),
+      .credit_take_i   (credit_take),
+      .credit_ok_o     (credit_ok),
       .fill_end_i      (fill_end),
       .fill_error_i    (fill_error),
       .fill_end_line_i (fill_end_line),
@@ -341,7 +347,8 @@ module bxw_top
       .init_done_i     (init_done),
       .unblock_i       (unblock),
       .pool_release_i  (pool_released),
-      .hold_release_i  (binv_unblock)
+      .hold_release_i  (binv_unblock),
+      .sm_unblock_i    (sm_unblock)
   );
 
   // tag pipeline
@@ -363,6 +370,8 @@ module bxw_top
       .retire_o             (retire),
       .unblock_o            (tagpipe_unblock),
       .credit_return_o      (tagpipe_credit_return),
+      .credit_take_o        (credit_take),
+      .credit_ok_i          (credit_ok),
       .fill_end_o           (fill_end),
       .fill_error_o         (fill_error),
       .fill_end_line_o      (fill_end_line),
@@ -416,6 +425,7 @@ module bxw_top
       .evict_job_ok_i       (evict_job_ok),
       .held_index_i         (held_index[HeldIndexWidth-1:0]),
       .read_hold_ok_i       (read_hold_ok),
+      .sm_blocked_i         (sm_blocked),
       .job_valid_o          (job_valid),
       .job_cmd_o            (job_cmd),
       .jobdone_valid_i      (jobdone_valid),
@@ -488,6 +498,8 @@ module bxw_top
       .rsp_ready_i          (rsp_source_ready[1]),
       .credit_return_o      (binv_credit_return),
       .unblock_o            (binv_unblock),
+      .sm_blocked_o         (sm_blocked),
+      .sm_unblock_o         (sm_unblock),
       .inv_valid_o          (inv_valid_o),
       .inv_o                (inv_o),
       .inv_credit_i         (inv_credit_i),

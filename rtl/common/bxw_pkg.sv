@@ -280,7 +280,9 @@ package bxw_pkg;
     WaitEvictJob = 3'd2,
     WaitOrder    = 3'd3,
     WaitVictim   = 3'd4,
-    WaitPool     = 3'd5
+    WaitPool     = 3'd5,
+    WaitSm       = 3'd6,
+    WaitCredit   = 3'd7
   } replay_wait_e;
 
   typedef struct packed {
@@ -424,6 +426,7 @@ package bxw_pkg;
 
   typedef struct packed {
     logic                     live;
+    logic                     blocked;
     logic [LineAddrWidth-1:0] line;
   } job_status_t;
 

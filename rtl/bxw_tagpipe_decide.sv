@@ -292,7 +292,7 @@ module bxw_tagpipe_decide
   assign credit_need = request && write &&
       ((outcome_found == OutcomeAccess && write_held) || outcome_found == OutcomeAppend ||
        (outcome_found == OutcomeAllocate && !new_frame && other_sharers != '0));
-  assign sm_wait = credit_need && ((other_sharers & sm_blocked_i) != '0 ||
+  assign sm_wait = credit_need && ((line_hit_i && (other_sharers & sm_blocked_i) != '0) ||
                                    (own_job_live_i && own_job_blocked_i));
   assign credit_wait = credit_need && !credit_ok_i;
 
@@ -750,7 +750,8 @@ module bxw_tagpipe_decide
 
   credit_never_waits_for_blocked_sm :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    credit_take_o |-> (other_sharers & sm_blocked_i) == '0 && !(own_job_live_i && own_job_blocked_i))
+    credit_take_o |-> !(line_hit_i && (other_sharers & sm_blocked_i) != '0) &&
+      !(own_job_live_i && own_job_blocked_i))
   else $error("bxw_tagpipe: issue credit taken for a job that waits for a blocked sm");
 
   waiting_write_holds_no_credit :

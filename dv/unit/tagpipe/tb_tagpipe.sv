@@ -41,6 +41,9 @@ module tb_tagpipe;
   logic retire;
   logic unblock;
   logic [5:0] credit_return;
+  logic credit_take;
+  logic credit_ok;
+  logic [Cfg.NumSm-1:0] sm_blocked;
   logic fill_end;
   logic fill_error;
   logic [LineAddrWidth-1:0] fill_end_line;
@@ -134,6 +137,8 @@ module tb_tagpipe;
       .retire_o             (retire),
       .unblock_o            (unblock),
       .credit_return_o      (credit_return),
+      .credit_take_o        (credit_take),
+      .credit_ok_i          (credit_ok),
       .fill_end_o           (fill_end),
       .fill_error_o         (fill_error),
       .fill_end_line_o      (fill_end_line),
@@ -184,6 +189,7 @@ module tb_tagpipe;
       .evict_job_ok_i       (evict_job_ok),
       .held_index_i         (held_index),
       .read_hold_ok_i       (read_hold_ok),
+      .sm_blocked_i         (sm_blocked),
       .job_valid_o          (job_valid),
       .job_cmd_o            (job_cmd),
       .share_lookup_valid_o (share_lookup_valid),
@@ -256,6 +262,7 @@ module tb_tagpipe;
   longint j_done_at[Cfg.Jobs];
   longint j_free_at[Cfg.Jobs];
   int j_holders[Cfg.Jobs];
+  bit j_blocked[Cfg.Jobs];
   bit jobs_auto;
   op_t jobdone_queue[$];
 
@@ -315,7 +322,7 @@ module tb_tagpipe;
   bit evict_knob;
   bit alloc_knob;
   bit replays_parked;
-  int replay_reasons[6];
+  int replay_reasons[8];
   int ops_left;
   int errors;
   int checks;
@@ -374,6 +381,9 @@ module tb_tagpipe;
     logic                      retire;
     logic                      unblock;
     logic [5:0]                credit;
+    logic                      credit_take;
+    logic                      credit_ok;
+    logic [Cfg.NumSm-1:0]      sm_blocked;
     logic                      fill_end;
     logic                      fill_error;
     logic [LineAddrWidth-1:0]  fill_end_line;
@@ -512,6 +522,7 @@ module tb_tagpipe;
   always_comb begin
     job_status = '0;
     job_status.live = j_live[job_status_index];
+    job_status.blocked = j_live[job_status_index] && j_blocked[job_status_index];
     job_status.line = j_line[job_status_index];
     victim_status = '0;
     victim_status.live = j_live[victim_status_index];
@@ -769,7 +780,6 @@ module tb_tagpipe;
       op.req.kind  = $urandom_range(1) ? ReqRead : ReqWrite;
       op.req.scope = ScopeRsvd;
     end
-    op.credit = is_write(op.req.kind);
     return op;
   endfunction
 
@@ -790,7 +800,6 @@ module tb_tagpipe;
     op.req.mask = '1;
     op.req.data = {8{$urandom}};
     op.req.epoch = epoch_now;
-    op.credit = is_write(kind);
     next_tag = next_tag + 1'b1;
     return op;
   endfunction
@@ -864,6 +873,8 @@ module tb_tagpipe;
     j_set[index] = set;
     j_done_at[index] = cycle + $urandom_range(2, 60);
     j_holders[index] = holders;
+    // some jobs wait for an sm that is out of tokens or link credits
+    j_blocked[index] = !(strict || directed) && $urandom_range(3) == 0;
   endtask
 
   task automatic job_finish(int index, bit send_done);
@@ -1003,6 +1014,13 @@ module tb_tagpipe;
     expect_true(!s.alloc_valid && !s.append_valid && !s.replay_valid, {name, ": access only"});
 
     others = model[set][way].sharers & ~requester;
+    // a request takes its credit here exactly when it is held on a job
+    if (request) begin
+      op.credit = write && (job >= 0 || others != '0);
+      expect_true(s.credit_take == op.credit, {name, ": credit taken"});
+    end else begin
+      expect_true(!s.credit_take, {name, ": credit taken by a target"});
+    end
     if (read) begin
       tracked = 1'b0;
       hint = 1'b0;
@@ -1211,7 +1229,7 @@ module tb_tagpipe;
     bit system_store;
     bit system_atomic;
     bit fetch;
-    bit early_credit;
+    bit alloc_credit;
     string name;
     op = flight.op;
     set = op.set[SetWidth-1:0];
@@ -1273,8 +1291,19 @@ module tb_tagpipe;
       bit pool_cause;
       bit hold_cause;
       bit evict_cause;
+      bit credit_need;
+      bit sm_cause;
+      bit credit_cause;
+      logic [Cfg.NumSm-1:0] others;
       replay_wait_e reason;
       reason = s.replay_op.replay_wait;
+      others = way >= 0 ? model[set][way].sharers & ~sm_bit(op.req.sm) : '0;
+      // stores held on a job or queued on a miss of a shared line need a credit
+      credit_need = write && !system_atomic &&
+          (index >= 0 || (way >= 0 && model[set][way].sector_valid[sector] && (job >= 0 || others != '0)) ||
+           (way >= 0 && !model[set][way].sector_valid[sector] && others != '0));
+      sm_cause = credit_need && ((others & s.sm_blocked) != '0 || (job >= 0 && j_blocked[job]));
+      credit_cause = credit_need && !s.credit_ok;
       order_cause = line_queued(op) || order_allowed;
       mshr_cause = frame_allowed;
       pool_cause = 1'b0;
@@ -1331,6 +1360,8 @@ module tb_tagpipe;
         WaitEvictJob: needed = evict_cause;
         WaitVictim:   needed = evict_cause && !(op.src == SrcReplay && op.replay_wait == WaitVictim);
         WaitPool:     needed = pool_cause;
+        WaitSm:       needed = sm_cause;
+        WaitCredit:   needed = credit_cause && !sm_cause;
         default:      needed = mshr_cause && !pool_cause;
       endcase
       expect_true(needed || fetch, $sformatf(
@@ -1355,8 +1386,8 @@ module tb_tagpipe;
         expect_true(needed, {name, ": replay without a cause"});
         expect_true(
             !s.cmd_valid && !s.alloc_valid && !s.append_valid && s.credit == 0 &&
-                        !s.events.hit && !s.events.miss && !s.job_valid && !s.mark_valid &&
-                        !s.update_valid && !s.through_valid,
+                        !s.credit_take && !s.events.hit && !s.events.miss && !s.job_valid &&
+                        !s.mark_valid && !s.update_valid && !s.through_valid,
             {name, ": replay only"});
         return;
       end
@@ -1393,6 +1424,9 @@ module tb_tagpipe;
     if (index >= 0) begin
       expect_true(s.append_valid && s.append.mshr == MaxMshrIdWidth'(index), {
                   name, ": expected append"});
+      // a queued store keeps a credit until its target is performed
+      op.credit = write;
+      expect_true(s.credit_take == write, {name, ": credit taken on append"});
       expect_true(
           s.append.store_data == write && (!write || s.append.data == op.req.data) &&
                   s.append.target.tag == op.req.tag && s.append.target.sm == op.req.sm &&
@@ -1430,22 +1464,22 @@ module tb_tagpipe;
 
     expect_true(s.alloc_valid && alloc_index_matches(), {name, ": expected allocation"});
     if (!s.alloc_valid) return;
-    // a store or atomic that allocates with no other sharer gives its credit back at once
-    early_credit = !fetch && write && op.credit &&
-        (way < 0 || (model[set][way].sharers & ~(Cfg.NumSm'(1) << op.req.sm)) == '0);
+    // a store or atomic that allocates takes a credit only when the line has another sharer
+    alloc_credit = !fetch && write && way >= 0 &&
+        (model[set][way].sharers & ~(Cfg.NumSm'(1) << op.req.sm)) != '0;
     expect_true(op.src != SrcNew || !s.replay_waiting, {
                 name, ": new request allocated while a replay waits for an mshr"});
     expect_true(
         s.alloc.line == op.line && s.alloc.store_data == (write && !fetch) &&
                 (!write || fetch || s.alloc.data == op.req.data) &&
                 s.alloc.target.tag == op.req.tag && s.alloc.target.sector == sector &&
-                s.alloc.target.credit == (op.credit && !early_credit) &&
+                s.alloc.target.credit == alloc_credit &&
                 s.alloc.target.kind == op.req.kind &&
                 s.alloc.targetless == fetch && !s.alloc.system_atomic,
         {name, ": allocation fields"});
-    expect_true(s.events.miss == !fetch && !s.events.hit && s.credit == 6'(early_credit) &&
-                !s.mark_valid, {name, ": miss events"});
-    if (early_credit) op.credit = 1'b0;
+    expect_true(s.events.miss == !fetch && !s.events.hit && s.credit == 0 &&
+                s.credit_take == alloc_credit && !s.mark_valid, {name, ": miss events"});
+    op.credit = alloc_credit;
     expect_true(s.alloc.wait_own == (job >= 0) && (job < 0 || int'(s.alloc.wait_own_job) == job), {
                 name, ": wait for the own line"});
     if (job >= 0) own_waits_seen++;
@@ -1788,13 +1822,14 @@ module tb_tagpipe;
     end else begin
       expect_true(
           !s.cmd_valid && !s.alloc_valid && !s.append_valid && !s.replay_valid &&
-                  !s.free_valid && !s.retire && s.credit == 0 && !s.job_valid &&
+                  !s.free_valid && !s.retire && s.credit == 0 && !s.credit_take && !s.job_valid &&
                   !s.mark_valid && !s.update_valid && s.events == '0 && !s.fill_end,
           "output without an op leaving T3");
     end
     // a miss sent back to choose its victim again releases the replays itself
     unblock_expected = replay_left || (s.replay_valid && s.replay_op.replay_wait == WaitVictim);
     credits_back += int'(s.credit);
+    credits_taken += int'(s.credit_take);
     if (s.mark_valid) filter[filter_slot(s.mark_line)] = 1'b1;
 
     // stage mirror for the region monitor stand-in
@@ -1832,7 +1867,6 @@ module tb_tagpipe;
         void'(replays.pop_front());
       end else begin
         issued++;
-        if (s.issue_op.credit) credits_taken++;
         next_seq++;
         if (directed) void'(directed_queue.pop_front());
         else ops_left--;
@@ -1947,6 +1981,13 @@ module tb_tagpipe;
     ingress_in_flight = 0;
     foreach (inflight[i]) if (inflight[i].op.op_type == OpRequest) ingress_in_flight++;
     credits_in_use = credits_taken - credits_back - credits_released;
+    // the count of the ingress, now and then held at zero
+    credit_ok <= credits_in_use < int'(Cfg.IssueCredits) && (calm || $urandom_range(15) != 0);
+    if (calm) begin
+      sm_blocked <= '0;
+    end else if ($urandom_range(63) == 0) begin
+      for (int sm = 0; sm < Cfg.NumSm; sm++) sm_blocked[sm] <= $urandom_range(7) == 0;
+    end
 
     if (!(inject_valid && !s.inject_fire)) begin
       if (inject_queue.size() > 0 && !quiet && !(calm && issue_valid && !s.issue_fire)) begin
@@ -1988,11 +2029,8 @@ module tb_tagpipe;
           op_t op;
           op = make_request();
           op.seq = next_seq;
-          // stores and atomics wait for an issue credit, as at the ingress
-          if (!op.credit || credits_in_use < int'(Cfg.IssueCredits)) begin
-            issue_valid <= 1'b1;
-            issue_op <= op;
-          end
+          issue_valid <= 1'b1;
+          issue_op <= op;
         end
       end
     end else if (s.fill_end && met_ended_fill(issue_op, s.fill_end_line)) begin
@@ -2013,6 +2051,9 @@ module tb_tagpipe;
     s.retire = retire;
     s.unblock = unblock;
     s.credit = credit_return;
+    s.credit_take = credit_take;
+    s.credit_ok = credit_ok;
+    s.sm_blocked = sm_blocked;
     s.fill_end = fill_end;
     s.fill_error = fill_error;
     s.fill_end_line = fill_end_line;
@@ -2263,7 +2304,7 @@ module tb_tagpipe;
         r.job_valid && r.job_cmd.create == create && r.job_cmd.store &&
                     r.job_cmd.hold && !r.job_cmd.hold_read && r.job_cmd.line == line &&
                     r.job_cmd.sms == MaxSm'(others) && r.cmd_valid && r.cmd.hold &&
-                    r.cmd.held == MaxHeldIdWidth'(r.held_index) && r.credit == 0 &&
+                    r.cmd.held == MaxHeldIdWidth'(r.held_index) && r.credit == 0 && r.credit_take &&
                     (!create || r.job_cmd.index == JobIdWidth'(r.job_index)),
         $sformatf("directed %s: job %p", name, r.job_cmd));
   endtask
@@ -2434,7 +2475,7 @@ module tb_tagpipe;
     run_op(op, r);
     expect_dropped(r, "old epoch");
     run_op(directed_op(ReqWrite, 1, f, 0, d0), r);
-    expect_true(!r.job_valid && !r.cmd.hold && r.credit == 1 && r.mark_valid,
+    expect_true(!r.job_valid && !r.cmd.hold && r.credit == 0 && !r.credit_take && r.mark_valid,
                 "directed: store by the only sharer was held");
     run_op(directed_op(ReqVictimFill, 1, f, 2, d0), r);
     expect_dropped(r, "store in the filter");
@@ -2561,7 +2602,7 @@ module tb_tagpipe;
         r.cmd_valid && r.cmd.cmd == DataAtomic && r.cmd.offset == 5'd4 &&
                     r.cmd.amo_op == AmoAdd && r.cmd.amo_size == AmoSize32 &&
                     r.cmd.data == op.req.data && r.cmd.rsp.kind == RspAtomic &&
-                    !r.cmd.hold && r.credit == 1 && r.mark_valid,
+                    !r.cmd.hold && r.credit == 0 && !r.credit_take && r.mark_valid,
         "directed: atomic on an unshared line");
     op.req.tag = next_tag;
     next_tag = next_tag + 1'b1;
@@ -2788,6 +2829,7 @@ module tb_tagpipe;
       j_line[j] = '0;
       j_set[j] = '0;
       j_holders[j] = 0;
+      j_blocked[j] = 1'b0;
     end
     for (int i = 0; i < TrackerSlots; i++) begin
       t_valid[i] = 1'b0;
@@ -2840,6 +2882,8 @@ module tb_tagpipe;
     epoch = '0;
     cmd_almost_full = 1'b0;
     low_budget = 1'b0;
+    credit_ok = 1'b1;
+    sm_blocked = '0;
     replay_waiting = 1'b0;
     evict_waiting = 1'b0;
     for (int i = 0; i < replay_entries(Cfg); i++) begin
@@ -2892,6 +2936,8 @@ module tb_tagpipe;
         throughs_seen > 0 && fetches_seen > 0 && waited_hits > 0 && removes_seen > 0 &&
             removes_dirty > 0 && removes_shared > 0 && fill_failed_answered > 0,
         "a system-scope case was never reached");
+    expect_true(replay_reasons[WaitSm] > 0 && replay_reasons[WaitCredit] > 0,
+                "a store never waited for a blocked sm or for a credit");
     $display("tagpipe: %0d write-throughs, %0d fetches, %0d hits after a fill wait", throughs_seen,
              fetches_seen, waited_hits);
     $display("tagpipe: %0d system-scope stores answered after a failed fill", fill_failed_answered);
@@ -2902,9 +2948,10 @@ module tb_tagpipe;
     $display("tagpipe: %0d replays, %0d failed fills, %0d atomics", replays_seen, fill_errors_seen,
              atomics_seen);
     $display(
-        "tagpipe: replays waiting for an mshr %0d, a pool entry %0d, a read slot %0d, an eviction job %0d, order %0d",
+        "tagpipe: replays waiting for an mshr %0d, a pool entry %0d, a read slot %0d, an eviction job %0d, order %0d, a blocked sm %0d, a credit %0d",
         replay_reasons[WaitMshr], replay_reasons[WaitPool], replay_reasons[WaitReadHold],
-        replay_reasons[WaitEvictJob], replay_reasons[WaitOrder]);
+        replay_reasons[WaitEvictJob], replay_reasons[WaitOrder], replay_reasons[WaitSm],
+        replay_reasons[WaitCredit]);
     $display("tagpipe: %0d tracked, %0d hinted, %0d sectors dropped, %0d/%0d held reads/writes",
              tracked_seen, hinted_seen, sectors_dropped, held_reads_seen, held_writes_seen);
     $display("tagpipe: %0d store jobs, %0d merges, %0d eviction jobs, %0d eviction merges",

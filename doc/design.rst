@@ -32,7 +32,7 @@ came from an SM queue, the replay queue or an MSHR, and ``op_type`` whether it
 is a request, a fill-done pass, an MSHR target or a job-done pass. Requests
 carry the whole ``req_t`` together with the line address, the hashed set, the
 issue sequence number and a flag that records whether it holds an issue
-credit.
+credit. Only MSHR targets hold one when they enter the pipeline.
 
 ``bxw_ingress`` presents one operation per cycle on a valid and ready pair.
 ``bxw_mshr`` presents its own operations on a second valid and ready pair and
@@ -122,8 +122,9 @@ Replay queue
 ``Cfg.ReplayDepth`` entries and the hold queue of ``SmLiveOps`` (4) entries
 per SM, 128 in the large build and 32 in the small one. A replayed operation
 waits in the hold queue when it waits for an invalidation job
-(``WaitReadHold`` or ``WaitEvictJob``), or for order behind a hold queue entry
-of its line. Every other replay waits in the shared queue. An entry of the
+(``WaitReadHold`` or ``WaitEvictJob``), for a blocked SM (``WaitSm``), for an
+issue credit (``WaitCredit``), or for order behind a hold queue entry of its
+line. Every other replay waits in the shared queue. An entry of the
 shared queue waits until an unblock pulse (an MSHR, pool entry, write-back
 entry or tracker entry freed) or was written within four cycles of one. A
 ``WaitPool`` entry waits for ``pool_release`` instead, the number of
@@ -135,12 +136,14 @@ entry was freed saw the pool empty. A store released this way that leaves T3
 replayed for another reason (its victim has no write-back entry, for example)
 has left the pool entry free, so ``bxw_ingress`` hands its release on to the
 next ``WaitPool`` entry. The in-flight FIFO records which operations were
-released for the pool. An entry of the hold queue waits in the same way for
-``hold_release``, which ``bxw_binv`` pulses when it releases a read slot or
-frees an eviction job. A ``WaitOrder`` entry is written to the hold queue
-already released when no entry ahead of it waits, because the queue order
-alone keeps it behind the older entries of its line, and no ``hold_release``
-need come after they have left. Otherwise it waits for the pulse that releases
+released for the pool. An entry of the hold queue waits in the same way for a
+wake, which is ``hold_release`` (``bxw_binv`` releases a read slot or frees an
+eviction job), ``sm_unblock`` (an SM is no longer blocked) or a credit return
+while the issue credit count is zero. A wake releases every waiting entry of
+the hold queue, and each entry decides again at T3. A ``WaitOrder`` entry is
+written to the hold queue already released when no entry ahead of it waits,
+because the queue order alone keeps it behind the older entries of its line,
+and no wake need come after they have left. Otherwise it waits for the pulse that releases
 the entries ahead of it. Waiting entries leave in order within each queue and
 ahead of new requests, the shared head first. New requests are not issued, and
 the hold head does not leave, while the free shared entries do not cover the
@@ -212,6 +215,15 @@ A replayed operation carries in ``replay_wait`` what it waits for:
    * - ``WaitReadHold``
      - A read of a line with a live job and no read slot offered
      - Nothing
+   * - ``WaitSm``
+     - A store or atomic that needs an issue credit (see Tracking and
+       back-invalidation) while another sharer of its line is blocked, or
+       while its own live job has an invalidation still to send to a blocked
+       SM
+     - Nothing
+   * - ``WaitCredit``
+     - A store or atomic that needs an issue credit while none is left
+     - Nothing
    * - ``WaitOrder``
      - An older replay of the same line
      - Nothing
@@ -223,11 +235,12 @@ T2 the victim choice prefers ways without sharers for it as for a low budget.
 ``replay_waiting`` and ``evict_waiting`` are registered flags that either
 queue holds a ``WaitMshr`` or a ``WaitEvictJob`` entry. A new request is
 replayed while the flag of the resource it needs is set, so it cannot take a
-resource that a waiting replay needs. Reads waiting for read slots, and the
-requests of their lines behind them, do not compete for MSHRs and hold back
-only their own SMs. An SM whose invalidations are throttled therefore delays
-only the lines that wait for its acknowledges and the SMs that read them, and
-misses on other ports go on.
+resource that a waiting replay needs. Reads waiting for read slots, stores
+and atomics waiting for a blocked SM or a credit, and the requests of their
+lines behind them, do not compete for MSHRs and hold back only their own SMs.
+An SM whose invalidations are throttled therefore delays only the lines that
+wait for its acknowledges and the SMs that read or write them, and the
+requests of other ports go on.
 
 Sequence numbers are given in issue order at the ingress output register
 (T0), so only a replayed request can be older than one ahead of it. A replayed
@@ -405,7 +418,8 @@ pipeline passes (the allocation, the fill-done pass and the store target), one
 line read and one full-line write-back, whose strobes are cleared on the clean
 sectors. The store holds a store-data pool entry from its allocation until its
 target is read from the target word, which is the longest hold of any class
-on this stream. Its issue credit is held only from issue to the allocation.
+on this stream. It takes no issue credit, because its line has no other
+sharer.
 
 .. list-table::
    :header-rows: 1
@@ -458,10 +472,7 @@ waiting store re-enter, one of them was often already between T0 and T3, an
 entry idled about 4 and 3 cycles, and the stream ran at 0.945 and 0.910, at
 the cost of 0.274 and 0.643 replay passes per cycle (0.263 and 0.114 now).
 
-Without the early return of the issue credit, the 24 (12) credits are the
-limit. None is left in 82% (large) and 92% (small) of the cycles, and the
-stream runs at 0.70 and 0.67. Freeing the pool entries only with the MSHR
-gives 0.91 and 0.86.
+Freeing the pool entries only with the MSHR gives 0.91 and 0.86.
 
 The test fails when either figure falls below the bound less a margin of
 0.08 in the large build (0.92) and 0.12 in the small one (0.88). The margin
@@ -532,7 +543,13 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - An ingress operation left T3, performed or replayed.
    * - tagpipe to ingress
      - ``credit_return`` (count, 6 bits)
-     - Issue credits given back. Store and atomic requests take one at issue.
+     - Issue credits given back by MSHR targets that are not held, and by a
+       failed fill-done pass for its targets.
+   * - tagpipe to ingress
+     - ``credit_take``, with ``credit_ok`` back
+     - ``credit_take`` is high when the operation in T3 takes an issue
+       credit. ``credit_ok`` is high while the registered count is not zero.
+       T3 is the only taker, so the count is exact there.
    * - tagpipe to ingress
      - ``order_line``, ``order_seq``
      - Line and sequence number of the operation in T2, from its register.
@@ -562,6 +579,10 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - ``hold_release`` (pulse, also ORed into ``unblock``)
      - A read slot was released or an eviction job freed. Opens the hold
        queue.
+   * - binv to ingress
+     - ``sm_unblock``
+     - An SM that was blocked in the previous cycle is not blocked now.
+       Opens the hold queue.
    * - tagpipe to mshr
      - ``cam_line`` (T2 line), with ``cam_hit`` and ``cam_index`` back
      - Combinational CAM compare in T2. Only entries not yet freed match.
@@ -685,24 +706,55 @@ first invalidation of a new or merged SM leaves one cycle later than it would
 from a table written at T3. A reused index becomes visible to the lookups no
 earlier than before, so the four-cycle quarantine still holds.
 
-Capacity is reserved in classes. A store or atomic takes an issue credit at
-the ingress (``Cfg.IssueCredits``), which covers one job and one held
-response. Eviction jobs are limited to ``Cfg.EvictJobs`` and are checked at
-T3. Reads that must wait for a job take one of ``Cfg.ReadHolds`` held slots,
-also checked at T3. The table therefore never overflows:
-``Cfg.Jobs = Cfg.IssueCredits + Cfg.EvictJobs`` and
+Capacity is reserved in classes. A store or atomic that can be held on a job
+takes an issue credit (``Cfg.IssueCredits``), which covers one job and one
+held response. Eviction jobs are limited to ``Cfg.EvictJobs`` and
+are checked at T3. Reads that must wait for a job take one of
+``Cfg.ReadHolds`` held slots, also checked at T3. The table therefore never
+overflows: ``Cfg.Jobs = Cfg.IssueCredits + Cfg.EvictJobs`` and
 ``Cfg.HeldResps = Cfg.IssueCredits + Cfg.ReadHolds``.
 
-A store or atomic that allocates an MSHR returns its credit at T3 when the
-line has no sharer other than the requester (always so for a new frame). Its
-target can then never need a job or a held slot. Every later request of the
-line meets the MSHR and is appended or replayed, the fill-done pass serves no
-read ahead of the first target, and the AR waits for the live job of the line.
-The target record is written without the credit, so nothing is returned when
-it is performed or when the fill fails. A store or atomic that is appended
-keeps its credit until it is performed, because the fill-done pass may add
-sharers ahead of it. The assertion ``held_write_has_credit`` checks that every
-held store or atomic still has its credit.
+The credit is taken at T3, from the registered count in ``bxw_ingress``,
+by a store or atomic from the ingress that is about to:
+
+* be held on a job (it creates a store job or merges into a live one),
+* be appended to a live MSHR as a target, or
+* allocate an MSHR for a resident line that has a sharer other than the
+  requester.
+
+Any other store or atomic takes no credit. A store or atomic that allocates
+for a new frame, or for a line without another sharer, cannot need a job when
+its target is performed: every later request of the line meets the MSHR, the
+fill-done pass serves no read ahead of the first target, and the AR waits for
+the live job of the line. An appended store or atomic keeps its credit until
+it is performed, because the fill-done pass may add sharers ahead of it. The
+credit travels in the target record and returns at T3 when the target is not
+held, or with the failed fill-done pass. A held store or atomic returns it
+when its slot is released. The assertion ``held_write_has_credit`` checks
+that every held store or atomic has its credit, and ``store_job_has_credit``
+that every store job was created with one.
+
+``bxw_binv`` reports an SM as blocked (``sm_blocked``, registered) while its
+invalidations still to send, those of the registered job command included,
+are at least as many as its tokens left in the window or as its link
+credits, so a further invalidation for it could not leave now. The job
+status of T3 also reports whether the job still has an invalidation to send
+to a blocked SM. A store or atomic that needs a credit is replayed
+(``WaitSm``) and takes none while another sharer of its line is blocked, or
+while the live job of its line is blocked in this way. When it needs a
+credit and the count is zero, it is replayed with ``WaitCredit``. Both wait
+in the hold queue, so only their own SM and the later requests of their line
+are held back.
+
+The flag is registered, and the job command of T3 reaches the count one
+cycle later, so the operation of the next cycle does not see it. A store job
+can therefore name an SM one invalidation beyond what the SM can take, and
+one more store can merge into that job in the next cycle. At most two credits
+per blocked SM are held this way at any time, because the SM is blocked
+again until that invalidation has left. They are returned once the SM has a
+token and a link credit again. Store targets and eviction jobs are not held
+back, and an eviction job can take the last token ahead of a store job that
+passed.
 
 The tag pipeline issues at most one job command (``job_cmd_t``) per operation
 at T3:
@@ -714,8 +766,8 @@ at T3:
      - Job command
    * - Store or atomic performed on a line with sharers other than the writer,
        no live job for the line
-     - ``create``, ``store``, the other sharers in ``sms``, ``hold``. Needs
-       the issue credit of the request.
+     - ``create``, ``store``, the other sharers in ``sms``, ``hold``. Takes
+       an issue credit, or uses the credit of the target.
    * - Store or atomic performed on a line with a live job
      - Merge into the live job with the other sharers (``bxw_binv`` adds only
        SMs in neither vector), ``hold``.
@@ -883,6 +935,11 @@ Additional signals
      - ``low_budget``
      - Registered. Some SM has fewer tokens than ``LOW_MARK``, fewer than
        four jobs are free, or no eviction job is offered.
+   * - binv to tagpipe
+     - ``sm_blocked`` (one bit per SM), and ``blocked`` in ``job_status``
+     - Registered. The SM's invalidations still to send are at least as many
+       as its tokens left or its link credits. ``blocked`` tells that the
+       looked-up job still has an invalidation to send to such an SM.
    * - mshr to tagpipe
      - ``tracker_cam_hit``
      - A write tracker entry holds the T2 line (``cam_line``).
@@ -994,7 +1051,7 @@ loaded into or held in T2. No such store can be in T3 behind the pass, because
 the pass retags and holds an operation of its set in T2. A store with
 ``fill_failed`` that reaches T3 without an older replay of its line ahead is
 answered with a ``DataRespond`` command (``RspWriteAck`` with
-``StatusBusError``), returns its issue credit and is counted as a miss. It is
+``StatusBusError``) and is counted as a miss. It is
 neither performed nor written through, and it updates neither the region
 monitor nor the write filter. It keeps its place in the replay order like any
 other replay, and it is answered even when a new MSHR for the line is live by
@@ -1022,7 +1079,7 @@ entry (the readout of a victim whose line is the atomic's own), puts every
 sharer, the requester included, into an eviction job or merges them into the
 live job of the line, and clears the way. The operation in T2 of the same set
 holds for one cycle, as behind a retag. The atomic marks the victim write
-filter and returns its issue credit at T3, and it is counted neither as a hit
+filter, takes no issue credit, and it is counted neither as a hit
 nor as a miss.
 
 The slot checks the tracker for its line one slot per cycle. A write of the

@@ -10,6 +10,7 @@ module binv_send_check
     input logic clk_i,
     input logic rst_ni,
     input logic [Jobs-1:0] pending_i[NumSm],
+    input logic [NumSm-1:0] queued_i,
     input logic [LineAddrWidth-1:0] job_line_i[Jobs],
     input logic inv_credit_i[NumSm],
     input logic [BudgetWidth-1:0] budget_i,
@@ -21,6 +22,7 @@ module binv_send_check
   localparam int unsigned CreditWidth = $clog2(Cfg.LinkCredits + 1) + 1;
 
   logic [Jobs-1:0] sent[NumSm];
+  logic [NumSm-1:0] blocked;
   logic inv_valid[NumSm];
   inv_t inv[NumSm];
   logic token_low;
@@ -32,8 +34,10 @@ module binv_send_check
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .pending_i   (pending_i),
+      .queued_i    (queued_i),
       .job_line_i  (job_line_i),
       .sent_o      (sent),
+      .blocked_o   (blocked),
       .inv_valid_o (inv_valid),
       .inv_o       (inv),
       .inv_credit_i(inv_credit_i),

@@ -61,6 +61,8 @@ module binv_table_check
   rsp_t rsp;
   logic credit_return;
   logic unblock;
+  logic [NumSm-1:0] sm_blocked;
+  logic sm_unblock;
   logic inv_valid[NumSm];
   inv_t inv[NumSm];
   logic low_budget;
@@ -105,6 +107,8 @@ module binv_table_check
       .rsp_ready_i          (rsp_ready_i),
       .credit_return_o      (credit_return),
       .unblock_o            (unblock),
+      .sm_blocked_o         (sm_blocked),
+      .sm_unblock_o         (sm_unblock),
       .inv_valid_o          (inv_valid),
       .inv_o                (inv),
       .inv_credit_i         (inv_credit_i),

@@ -58,6 +58,8 @@ module tb_binv;
   logic                             rsp_ready;
   logic                             credit_return;
   logic                             unblock;
+  logic        [         NumSm-1:0] sm_blocked;
+  logic                             sm_unblock;
   logic                             inv_valid           [NumSm];
   inv_t                             inv                 [NumSm];
   logic                             inv_credit          [NumSm];
@@ -108,6 +110,8 @@ module tb_binv;
       .rsp_ready_i          (rsp_ready),
       .credit_return_o      (credit_return),
       .unblock_o            (unblock),
+      .sm_blocked_o         (sm_blocked),
+      .sm_unblock_o         (sm_unblock),
       .inv_valid_o          (inv_valid),
       .inv_o                (inv),
       .inv_credit_i         (inv_credit),
@@ -170,6 +174,10 @@ module tb_binv;
   int                       budget_earlier;
   bit                       settings_fresh;
   bit                       low_expected;
+  // cycles in a row in which an sm could clearly take, or clearly not take, one more invalidation
+  int                       sm_free_run       [NumSm];
+  int                       sm_out_run        [NumSm];
+  logic [NumSm-1:0]         blocked_last;
   int                       watch_sm;
   int                       watch_cycles      [    $];
 
@@ -265,6 +273,8 @@ module tb_binv;
   int    cov_credit_with_send;
   int    cov_index_reused_early;
   int    cov_out_of_tokens;
+  int    cov_blocked;
+  int    cov_unblocked;
   int    cov_out_of_credits;
   int    cov_jobdone_full;
   int    cov_read_hold_refused;
@@ -748,6 +758,34 @@ module tb_binv;
       end
     end
 
+    // blocked sms, with a margin for the cycle the flag is late and for the choice window,
+    // which runs one cycle ahead of the port window
+    for (int s = 0; s < NumSm; s++) begin
+      bit waiting;
+      waiting = 1'b0;
+      for (int j = 0; j < Jobs; j++) if (job_live_valid[j] && job_send[j][s]) waiting = 1'b1;
+      if (!waiting && credit[s] >= 3 && tokens_left(s) >= 3 &&
+          window_start + window_length - cycle >= 3) begin
+        sm_free_run[s]++;
+      end else begin
+        sm_free_run[s] = 0;
+      end
+      if ((credit[s] == 0 || tokens_left(s) == 0) && window_start + window_length - cycle >= 3) begin
+        sm_out_run[s]++;
+      end else begin
+        sm_out_run[s] = 0;
+      end
+      if (sm_free_run[s] >= 3 && sm_blocked[s])
+        fail($sformatf("sm %0d reported blocked with tokens, credits and nothing to send", s));
+      if (sm_out_run[s] >= 2 && !sm_blocked[s])
+        fail($sformatf("sm %0d reported free without a token or a link credit", s));
+      if (sm_blocked[s]) cov_blocked++;
+    end
+    if (sm_unblock != ((blocked_last & ~sm_blocked) != '0))
+      fail("sm unblock pulse disagrees with the blocked flags");
+    if (sm_unblock) cov_unblocked++;
+    blocked_last = sm_blocked;
+
     // slots that should be on their way out
     for (int h = 0; h < Slots; h++) begin
       if (slot_used[h] && slot_arrived[h] && !slot_out[h] && serial_freed.exists(
@@ -1098,9 +1136,12 @@ module tb_binv;
       slot_used[h] = 1'b0;
       slot_out[h]  = 1'b0;
     end
+    blocked_last = '0;
     for (int s = 0; s < NumSm; s++) begin
       for (int t = 0; t < TagCount; t++) tag_busy[s][t] = 1'b0;
       credit[s]      = Cfg.LinkCredits;
+      sm_free_run[s] = 0;
+      sm_out_run[s]  = 0;
       window_sent[s] = 0;
       l1_invs[s].delete();
       l1_credits[s].delete();
@@ -1735,7 +1776,7 @@ module tb_binv;
         cov_low_evictions == 0 || cov_rsp_stall == 0 ||
         cov_window_one == 0 || cov_reset_busy == 0 || cov_create_first_cycle < 2 || cov_table_full == 0 ||
         cov_waiter_served == 0 || cov_victim_hit == 0 || cov_victim_near_miss == 0 ||
-        cov_lookup_new_job == 0 || cov_status_new_job == 0)
+        cov_lookup_new_job == 0 || cov_status_new_job == 0 || cov_blocked == 0 || cov_unblocked == 0)
       fail("a corner case was not reached");
 
     $display(
@@ -1758,6 +1799,7 @@ module tb_binv;
         cov_low_budget, cov_rsp_stall, cov_window_one, cov_reset_busy, cov_table_full);
     $display("tb_binv: lookups of a new job %0d status of a new job %0d", cov_lookup_new_job,
              cov_status_new_job);
+    $display("tb_binv: sm blocked %0d sm unblocked %0d", cov_blocked, cov_unblocked);
     $display("tb_binv: waiter served %0d low on evictions alone %0d", cov_waiter_served,
              cov_low_evictions);
     $display("tb_binv: victim lookup hits %0d near misses %0d errors %0d", cov_victim_hit,

@@ -19,15 +19,15 @@ module bxw_ingress
     input  logic issue_ready_i,
 
     // results from t3
-    input logic                         replay_valid_i,
-    input op_t                          replay_op_i,
-    input logic                         retire_i,
-    input logic [CreditReturnWidth-1:0] credit_return_i,
-    input logic                         credit_take_i,
-    output logic                        credit_ok_o,
-    input logic                         fill_end_i,
-    input logic                         fill_error_i,
-    input logic [    LineAddrWidth-1:0] fill_end_line_i,
+    input  logic                         replay_valid_i,
+    input  op_t                          replay_op_i,
+    input  logic                         retire_i,
+    input  logic [CreditReturnWidth-1:0] credit_return_i,
+    input  logic                         credit_take_i,
+    output logic                         credit_ok_o,
+    input  logic                         fill_end_i,
+    input  logic                         fill_error_i,
+    input  logic [    LineAddrWidth-1:0] fill_end_line_i,
 
     // replay queue contents
     input  logic [LineAddrWidth-1:0] order_line_i,
@@ -209,7 +209,8 @@ module bxw_ingress
     assign hold_line_match[e] = hold_valid[e] && hold_line[e] == replay_op_i.line;
   end
 
-  assign hold_wait = replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob, WaitSm, WaitCredit} ||
+  assign hold_wait =
+      replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob, WaitSm, WaitCredit} ||
       (replay_op_i.replay_wait == WaitOrder && hold_line_match != '0);
   assign hold_owner = retire_i && flight_head.from_hold;
   assign hold_push = replay_valid_i && hold_wait;
@@ -470,7 +471,7 @@ module bxw_ingress
   // stays at zero until the next return, which therefore wakes the hold queue.
   assign credit_ok_o = credit_count_q != '0;
   assign credit_wake = credit_count_q == '0 && credit_return_i != '0;
-  assign hold_wake = hold_release_i || sm_unblock_i || credit_wake;
+  assign hold_wake   = hold_release_i || sm_unblock_i || credit_wake;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -39,7 +39,7 @@ module bxw_ingress_group
   localparam int unsigned MemberIndexWidth = (Members > 1) ? $clog2(Members) : 1;
   localparam int unsigned QueueCountWidth = $clog2(Cfg.SmQueueDepth + 1);
 
-  req_t                        head            [Members];
+  req_t                        head           [Members];
   logic [         Members-1:0] head_present;
   logic [         Members-1:0] hazard;
   logic [         Members-1:0] aged;

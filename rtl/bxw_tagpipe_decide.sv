@@ -132,54 +132,54 @@ module bxw_tagpipe_decide
 
   // verilator lint_off UNUSEDSIGNAL
   // only some fields of the request and of the two selected ways are read
-  req_t                              req;
-  way_t                              hit_state;
-  way_t                              victim_state;
+  req_t                                req;
+  way_t                                hit_state;
+  way_t                                victim_state;
   // verilator lint_on UNUSEDSIGNAL
-  logic                              request;
-  logic                              read;
-  logic                              write;
-  logic                              atomic;
-  logic                              system;
-  logic       [  SectorIdxWidth-1:0] sector;
-  logic       [       Cfg.NumSm-1:0] requester;
-  logic       [        TagWidth-1:0] tag;
-  logic                              sector_hit;
-  logic                              mode_open;
-  line_mode_e                        line_mode;
-  logic                              read_plain;
-  logic                              read_tracked;
-  logic                              read_hint;
-  logic                              read_drop;
-  logic       [       Cfg.NumSm-1:0] other_sharers;
-  logic                              write_create;
-  logic                              write_held;
-  logic                              held;
-  logic                              new_frame;
-  logic                              victim_dirty;
-  logic                              evict_merge;
-  logic                              evict_create;
-  logic                              resident_fill_ok;
-  logic                              frame_fill_ok;
-  logic                              fill_keep;
-  outcome_e                          outcome;
-  outcome_e                          outcome_found;
-  replay_wait_e                      wait_found;
-  logic                              credit_need;
-  logic                              sm_wait;
-  logic                              credit_wait;
-  way_t       [        Cfg.Ways-1:0] new_word;
-  logic                              word_update;
-  logic       [      SectorBits-1:0] fill_data;
-  logic       [       Cfg.NumSm-1:0] tracked_sms;
-  logic       [CreditCountWidth-1:0] fill_credits;
-  logic                              job_valid;
-  rsp_t                              response;
-  logic                              system_store;
-  logic                              system_atomic;
-  logic                              remove_create;
-  logic                              remove_dirty;
-  logic                              fill_failed;
+  logic                                request;
+  logic                                read;
+  logic                                write;
+  logic                                atomic;
+  logic                                system;
+  logic         [  SectorIdxWidth-1:0] sector;
+  logic         [       Cfg.NumSm-1:0] requester;
+  logic         [        TagWidth-1:0] tag;
+  logic                                sector_hit;
+  logic                                mode_open;
+  line_mode_e                          line_mode;
+  logic                                read_plain;
+  logic                                read_tracked;
+  logic                                read_hint;
+  logic                                read_drop;
+  logic         [       Cfg.NumSm-1:0] other_sharers;
+  logic                                write_create;
+  logic                                write_held;
+  logic                                held;
+  logic                                new_frame;
+  logic                                victim_dirty;
+  logic                                evict_merge;
+  logic                                evict_create;
+  logic                                resident_fill_ok;
+  logic                                frame_fill_ok;
+  logic                                fill_keep;
+  outcome_e                            outcome;
+  outcome_e                            outcome_found;
+  replay_wait_e                        wait_found;
+  logic                                credit_need;
+  logic                                sm_wait;
+  logic                                credit_wait;
+  way_t         [        Cfg.Ways-1:0] new_word;
+  logic                                word_update;
+  logic         [      SectorBits-1:0] fill_data;
+  logic         [       Cfg.NumSm-1:0] tracked_sms;
+  logic         [CreditCountWidth-1:0] fill_credits;
+  logic                                job_valid;
+  rsp_t                                response;
+  logic                                system_store;
+  logic                                system_atomic;
+  logic                                remove_create;
+  logic                                remove_dirty;
+  logic                                fill_failed;
 
   // op classes
   assign req = op_i.req;
@@ -261,7 +261,8 @@ module bxw_tagpipe_decide
             outcome_found = remove_ready_i && (!remove_create || evict_job_ok_i) ? OutcomeRemove :
                                                                             OutcomeReplay;
           end else if (sector_hit) begin
-            outcome_found = read && own_job_live_i && !read_hold_ok_i ? OutcomeReplay : OutcomeAccess;
+            outcome_found = read && own_job_live_i && !read_hold_ok_i ? OutcomeReplay :
+                                                                         OutcomeAccess;
             wait_found = WaitReadHold;
             if (system_store && !through_ready_i) begin
               outcome_found = OutcomeReplay;
@@ -287,8 +288,8 @@ module bxw_tagpipe_decide
   end
 
   // A store or atomic takes an issue credit here when it will be held on a job or queued on a
-  // miss. It waits in the hold queue instead while the job would name a blocked sm, or while no
-  // credit is left, so no credit waits for the next window of a throttled sm.
+  // miss. It waits in the hold queue instead while its job would wait for a blocked sm, or while
+  // no credit is left.
   assign credit_need = request && write &&
       ((outcome_found == OutcomeAccess && write_held) || outcome_found == OutcomeAppend ||
        (outcome_found == OutcomeAllocate && !new_frame && other_sharers != '0));
@@ -726,7 +727,8 @@ module bxw_tagpipe_decide
 
   store_job_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_valid_o && job_cmd_o.create && job_cmd_o.store |-> (op_i.credit || credit_take_o) && job_ok_i)
+    job_valid_o && job_cmd_o.create && job_cmd_o.store |->
+      (op_i.credit || credit_take_o) && job_ok_i)
   else $error("bxw_tagpipe: store job created without its credit or a free job");
 
   held_write_has_credit :
@@ -736,8 +738,8 @@ module bxw_tagpipe_decide
 
   queued_write_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write && (append_o || (fire_i && outcome == OutcomeAllocate && line_hit_i && other_sharers != '0))
-      |-> credit_take_o)
+    write && (append_o || (fire_i && outcome == OutcomeAllocate && line_hit_i &&
+                           other_sharers != '0)) |-> credit_take_o)
   else $error("bxw_tagpipe: store or atomic queued on a shared line without a credit");
 
   requests_carry_no_credit :
@@ -745,7 +747,8 @@ module bxw_tagpipe_decide
   else $error("bxw_tagpipe: request reached T3 holding an issue credit");
 
   credit_taken_only_when_left :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take_o |-> credit_ok_i && request && write)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credit_take_o |-> credit_ok_i && request && write)
   else $error("bxw_tagpipe: issue credit taken while none was left");
 
   credit_never_waits_for_blocked_sm :

@@ -123,6 +123,7 @@ module bxw_binv
   // job table
   logic     [           Jobs-1:0] valid_q;
   logic     [           Jobs-1:0] store_q;
+  logic     [           Jobs-1:0] credit_held_q;
   logic     [  LineAddrWidth-1:0] line_q               [      Jobs];
   logic     [  MaxSetIdWidth-1:0] set_q                [      Jobs];
   logic     [          NumSm-1:0] send_q               [      Jobs];
@@ -151,6 +152,7 @@ module bxw_binv
   logic                           command_valid_q;
   logic                           command_create_q;
   logic                           command_store_q;
+  logic                           command_write_q;
   logic     [  JobIndexWidth-1:0] command_index_q;
   logic     [  LineAddrWidth-1:0] command_line_q;
   logic     [  MaxSetIdWidth-1:0] command_set_q;
@@ -216,6 +218,7 @@ module bxw_binv
   always_ff @(posedge clk_i) begin
     command_create_q <= job_cmd_i.create;
     command_store_q  <= job_cmd_i.store;
+    command_write_q  <= job_cmd_i.hold && !job_cmd_i.hold_read;
     command_index_q  <= job_cmd_i.index[JobIndexWidth-1:0];
     command_line_q   <= job_cmd_i.line;
     command_set_q    <= job_cmd_i.set;
@@ -292,7 +295,11 @@ module bxw_binv
     end
   end
 
-  assign queued = command_valid_q ? command_sms : '0;
+  // Only invalidations of jobs that hold an issue credit count against an sm. Eviction jobs hold
+  // none, and counting them could keep an sm blocked at every window while misses stream into
+  // sets that it tracks, so a store waiting for it would never pass.
+  assign queued = command_valid_q && (command_write_q || credit_held_q[command_index]) ?
+      command_sms : '0;
 
   // an sm that was blocked is free again, so the stores that wait for one may try again
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,8 +356,9 @@ module bxw_binv
   // job table update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      store_q <= '0;
+      valid_q       <= '0;
+      store_q       <= '0;
+      credit_held_q <= '0;
       for (int unsigned job = 0; job < Jobs; job++) begin
         send_q[job] <= '0;
         ack_q[job]  <= '0;
@@ -358,8 +366,9 @@ module bxw_binv
     end else begin
       for (int unsigned job = 0; job < Jobs; job++) begin
         if (create && command_index == JobIndexWidth'(job)) begin
-          valid_q[job] <= 1'b1;
-          store_q[job] <= command_store_q;
+          valid_q[job]       <= 1'b1;
+          store_q[job]       <= command_store_q;
+          credit_held_q[job] <= command_write_q;
           send_q[job]  <= command_sms;
           ack_q[job]   <= '0;
         end else begin
@@ -369,6 +378,7 @@ module bxw_binv
           // a merge adds only sms in neither vector, so no sm gets two
           // invalidations of one job
           if (merge && command_index == JobIndexWidth'(job)) begin
+            credit_held_q[job] <= credit_held_q[job] || command_write_q;
             send_q[job] <= (send_q[job] & ~send_clear[job]) | (command_sms & ~send_q[job] & ~ack_q[job]);
           end else begin
             send_q[job] <= send_q[job] & ~send_clear[job];
@@ -528,6 +538,7 @@ module bxw_binv
       .rst_ni      (rst_ni),
       .pending_i   (pending),
       .queued_i    (queued),
+      .counted_i   (credit_held_q),
       .job_line_i  (line_q),
       .sent_o      (sent),
       .blocked_o   (sm_blocked),

@@ -15,6 +15,7 @@ module bxw_binv_send
     // jobs with a send bit, one vector per sm
     input  logic [     Cfg.Jobs-1:0] pending_i [Cfg.NumSm],
     input  logic [    Cfg.NumSm-1:0] queued_i,
+    input  logic [     Cfg.Jobs-1:0] counted_i,
     input  logic [LineAddrWidth-1:0] job_line_i[ Cfg.Jobs],
     output logic [     Cfg.Jobs-1:0] sent_o    [Cfg.NumSm],
     output logic [    Cfg.NumSm-1:0] blocked_o,
@@ -149,9 +150,10 @@ module bxw_binv_send
       end
     end
 
-    // An sm is blocked while the invalidations waiting for it, the registered command's
-    // included, use up its tokens or its link credits, so one more could not leave now.
-    assign waiting = WaitingWidth'($countones(pending_i[sm])) + WaitingWidth'(queued_i[sm]);
+    // An sm is blocked while the invalidations of credit-holding jobs waiting for it, the
+    // registered command's included, use up its tokens or its link credits.
+    assign waiting = WaitingWidth'($countones(pending_i[sm] & counted_i)) +
+        WaitingWidth'(queued_i[sm]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

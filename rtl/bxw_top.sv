@@ -200,6 +200,7 @@ module bxw_top
   logic                                     binv_unblock;
   logic         [            Cfg.NumSm-1:0] sm_blocked;
   logic                                     sm_unblock;
+  logic                                     sm_wake;
   logic                                     low_budget;
   logic         [              SmIdWidth:0] back_inv_count;
 
@@ -348,7 +349,7 @@ module bxw_top
       .unblock_i       (unblock),
       .pool_release_i  (pool_released),
       .hold_release_i  (binv_unblock),
-      .sm_unblock_i    (sm_unblock)
+      .sm_unblock_i    (sm_wake)
   );
 
   // tag pipeline
@@ -453,6 +454,10 @@ module bxw_top
 
   // replays wait for a freed resource or for an older replay of their line
   assign unblock = mshr_unblock || tagpipe_unblock || binv_unblock;
+
+  // A store that waits to merge into a job of a blocked sm may go once that job has sent its
+  // invalidations and died, while the sm itself stays blocked by its other jobs.
+  assign sm_wake = sm_unblock || job_done_valid;
   assign credit_return = tagpipe_credit_return + CreditReturnWidth'(binv_credit_return);
 
   // invalidation jobs, credits, budgets and held responses

@@ -222,20 +222,45 @@ At most four requests of one SM are taken from its queue and not yet
 performed, queued on a miss or given a held slot, so one SM alone has at most
 four requests taken from its queue in any five cycles. A request that
 cannot be performed yet waits inside the slice. Requests that wait for an
-invalidation job have waiting places of their own, four for each SM (128 in
-the large build, 32 in the small one), so every such request of an SM finds a
-place. These are reads of a line with invalidations outstanding while fewer
-than eight of the ``Cfg.ReadHolds`` read slots are free, misses whose victim
-needs an eviction job while none is
-free, and the later requests of the same lines. While an SM has such a waiting
-request, the slice takes no further request from its queue, so its port is
-back-pressured once the queue is full. Ports of SMs without one are not held
-back. Requests of other SMs to other lines are accepted and served as if no
-SM were throttled. With one SM's budget exhausted for a whole window while
-every other SM streams hits and misses to other lines, the sector responses
-per cycle of those SMs must stay at or above 0.90 of the same run without
-throttling. The bound also holds when several SMs each sent several waiting
-requests before their first one began to wait.
+invalidation job, a held slot or an issue credit have waiting places of their
+own, four for each SM (128 in the large build, 32 in the small one), so every
+such request of an SM finds a place. These are:
+
+* reads of a line with invalidations outstanding while fewer than eight of the
+  ``Cfg.ReadHolds`` read slots are free;
+* misses whose victim needs an eviction job while none is free;
+* stores and atomics that need an issue credit while none of the
+  ``Cfg.IssueCredits`` credits is free, or whose invalidations would go to a
+  throttled SM (see Budget);
+* the later requests of the same lines.
+
+While an SM has such a waiting request, the slice takes no further request
+from its queue, so its port is back-pressured once the queue is full. Ports of
+SMs without one are not held back.
+
+A store or atomic needs an issue credit only when it can be held for
+invalidations: when its line has sharers other than the writer or
+invalidations outstanding, when it misses on a resident line that another SM
+shares, or when it is queued on a miss of its line that is already pending.
+It gives the credit back when it is performed without being held, or when
+its held response is released. A store or atomic that
+needs no credit never waits for credits, jobs or held responses. A waiting
+store or atomic holds no credit and tries again when an SM stops being
+throttled, when a job completes, or when a credit comes back. Two kinds of
+store or atomic can still hold a credit while they wait for a throttled SM:
+those that took it while queued on a miss, and those that took it just before
+the SM became throttled or whose token an eviction job used first.
+
+While ``LOW_MARK`` is at least 1 and the set of every miss holds a line
+without sharers or invalidations outstanding that is not waiting for a fill,
+requests of other SMs to lines that the throttled SM does not track are
+accepted and served as if no SM were throttled. With one SM's budget
+exhausted for a whole window while every other SM streams hits and misses to
+other lines, the sector responses per cycle of those SMs must stay at or
+above 0.90 of the same run without throttling. The bound also holds when
+several SMs each sent several waiting requests before their first one began
+to wait. A miss whose set holds no such line may wait for the throttled SM's
+window, and the later requests of its SM wait behind it.
 
 Scopes
 ~~~~~~
@@ -464,10 +489,17 @@ The first window and the first victim epoch start in the same cycle, which is
 ``WINDOW`` keeps its value, the window boundaries fall at multiples of
 ``WINDOW`` cycles from that cycle.
 
+An SM is throttled while the invalidations still to be sent to it by the jobs
+of stores and atomics are at least as many as its tokens left in the window or
+its link credits. Invalidations of eviction jobs are not counted. The
+invalidations waiting for one SM are chosen round-robin over the job indices,
+so a job waits for at most ``Cfg.Jobs`` - 1 invalidations of other jobs to
+that SM.
+
 Invalidations never wait for the request or response channels. An invalidation
 held back by credits or tokens delays only the acknowledges, reads and misses
-of its own line and the reuse of its frame, until the slice runs out of jobs or
-held responses.
+of its own line, the reuse of its frame, and the stores and atomics that would
+send an invalidation to the same SM, which wait as described under Requests.
 
 Adaptive inclusion
 ------------------
@@ -877,9 +909,10 @@ tests must expect.
    * - Credits or budget of an SM exhausted
      - Invalidations to that SM wait, and with them the acknowledges, atomic
        results and reads of the lines concerned. A miss that needs the frame
-       of a line with sharers waits for its invalidations. Other traffic
-       continues until jobs or held responses run out, and stores and atomics
-       then wait at the request ports.
+       of a line with sharers waits for its invalidations. Stores and atomics
+       that would send that SM an invalidation wait in the waiting places of
+       their own SMs without an issue credit. Stores and atomics that need no
+       invalidation of that SM, and the other requests of other SMs, go on.
    * - Response port held not ready
      - Responses to that SM queue up. When its queue is full the slice may
        stop accepting requests on every port. Invalidations, credits and

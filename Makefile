@@ -119,7 +119,8 @@ pnr-unit-%:
 	$(call need,EQUIV_RUN,tools/pnr.mk)
 	rm -rf $(PNR_BUILD)/$*
 	@mkdir -p $(PNR_BUILD)/$*
-	$(SYNTH_RUN) --top bxw_$* --threads $(PNR_CORES) $(addprefix --parameter ,$(PNR_PARAMETERS_$*)) \
+	@# the routed slack is judged by check.py, so a unit that misses in synthesis is still laid out
+	$(SYNTH_RUN) --netlist-only --top bxw_$* --threads $(PNR_CORES) $(addprefix --parameter ,$(PNR_PARAMETERS_$*)) \
 	  rtl/bxw_small.f $(SDC) $(PNR_BUILD)/$*/synth > $(PNR_BUILD)/$*/synth.out 2>&1 || \
 	  { tail -20 $(PNR_BUILD)/$*/synth.out; exit 1; }
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$* NUM_CORES=$(PNR_CORES) \

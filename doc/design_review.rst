@@ -7,7 +7,9 @@ queues, errors and resets in mid-operation, and the performance budgets. A
 second review of the plan added the cases R16 to R21, and a review of the
 tracking and back-invalidation design as built added R22 to R27. R28 was
 found by a top-level test that hung. A code review of release 1.0 added R29 and
-R30. Every case below held for the plan or the design in which it was found. The last column names the test or run that
+R30. R31 was found in release 1.0.1 by a test at the ports, and a review of
+its fix, the issue credit taken at T3 with a wait for a throttled SM, added
+R32 to R37. Every case below held for the plan or the design in which it was found. The last column names the test or run that
 covers it. A case whose fix is not complete keeps its failing test in the
 suite, listed as a known issue.
 
@@ -292,6 +294,78 @@ suite, listed as a known issue.
        the wakes never outnumber the entries freed.
      - ``review_r9_dirty_stream`` (replay passes per cycle), the tag pipeline
        unit testbench (``WaitPool`` only with its cause)
+   * - R31
+     - One SM runs out of tokens or link credits while another SM stores to
+       ``Cfg.IssueCredits`` lines that it tracks. Every store took an issue
+       credit at its port and keeps it while held on its job, so these
+       stores hold every credit until the throttled SM's next window. No
+       store or atomic of any SM is issued meanwhile, and the store at the
+       head of each port holds back the reads behind it.
+     - Performance (every port stalled for a window)
+     - A store or atomic takes its credit at T3, and only when it can be held
+       for invalidations. One whose invalidations would go to a throttled SM
+       waits in the hold queue of its SM (``WaitSm``) without a credit, and
+       one that finds no credit waits there too (``WaitCredit``).
+     - ``throttled_sm_store_budget``, ``throttled_sm_store_credit``,
+       ``throttled_sm_store_mix``, the tag pipeline and back-invalidation
+       unit testbenches
+   * - R32
+     - Stores that miss on resident lines shared with an SM, or that are
+       appended to misses whose read targets the fill-done pass delivers
+       tracked, take their credit while that SM is not yet throttled. Their
+       targets later need its invalidations and cannot be sent back to
+       wait, so they can hold every credit for several windows.
+     - Performance
+     - None. A target cannot wait in the hold queue, and creating the job at
+       the allocation or delivering the earlier read targets untracked would
+       change tracked delivery. The interface specification names these
+       stores as a limit of the throttled-SM bound.
+     - ``throttled_queued_store_credits`` (listed as a known issue)
+   * - R33
+     - The blocked flag that T3 reads is one cycle late, so a few stores pass
+       it just before an SM becomes throttled and hold their credits until
+       its next window. Several throttled SMs together can hold the whole
+       pool this way.
+     - Performance
+     - The flag counts the job command registered in the invalidation unit,
+       which leaves one job past the last token and one store joining it for
+       each throttled SM. The bound of the interface specification is stated
+       for one throttled SM. Several throttled SMs are not bounded.
+     - ``throttled_sm_store_budget`` (one throttled SM), the
+       back-invalidation unit testbench
+   * - R34
+     - A store that waits to join a job of a throttled SM is woken only when
+       the SM stops being throttled, which other jobs of that SM can delay by
+       windows after its own job has completed.
+     - Performance
+     - The hold queue is also woken when a job dies.
+     - ``throttled_store_job_wake``
+   * - R35
+     - Misses stream into a set in which the throttled SM tracks every way,
+       so eviction jobs naming it are always waiting. Counted against its
+       tokens, they keep the SM throttled at every window, and a store that
+       waits for it never passes.
+     - Hang
+     - Only the invalidations of jobs that hold an issue credit count towards
+       the blocked flag, and every job gets its turn at the SM's tokens.
+     - ``throttled_store_eviction_stream``
+   * - R36
+     - The hold queue leaves in order, so a store waiting for a window at its
+       head would hold back the waiting reads of every other SM.
+     - Performance
+     - Every wake releases every entry of the hold queue, which decides again
+       at T3, as for the read and eviction waits before. Waiters that are
+       woken in vain cost a pass each.
+     - ``hold_queue_bound``, ``throttled_sm_store_mix``
+   * - R37
+     - An SM whose store waits for a throttled SM has its port held until
+       the store leaves, so its reads of other lines wait too, which the
+       interface specification did not list.
+     - Specification gap
+     - The interface specification lists waiting stores and atomics among
+       the waiting requests that hold their own port.
+     - ``throttled_sm_store_budget`` (the storing SM waits while the owner of
+       the other line is served)
 
 SM L1
 -----

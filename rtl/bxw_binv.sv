@@ -298,8 +298,8 @@ module bxw_binv
   // Only invalidations of jobs that hold an issue credit count against an sm. Eviction jobs hold
   // none, and counting them could keep an sm blocked at every window while misses stream into
   // sets that it tracks, so a store waiting for it would never pass.
-  assign queued = command_valid_q && (command_write_q || credit_held_q[command_index]) ?
-      command_sms : '0;
+  assign queued = command_valid_q &&
+      (command_write_q || (!command_create_q && credit_held_q[command_index])) ? command_sms : '0;
 
   // an sm that was blocked is free again, so the stores that wait for one may try again
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -151,7 +151,9 @@ module bxw_binv_send
     end
 
     // An sm is blocked while the invalidations of credit-holding jobs waiting for it, the
-    // registered command's included, use up its tokens or its link credits.
+    // registered command's included, use up its tokens or its link credits. One such job may
+    // wait even with none left, because eviction jobs may spend every token at the window
+    // boundary and a store has to take its turn among them.
     assign waiting = WaitingWidth'($countones(pending_i[sm] & counted_i)) +
         WaitingWidth'(queued_i[sm]);
 
@@ -165,7 +167,7 @@ module bxw_binv_send
         credit_q      <= credit_q - CreditWidth'(send[sm]) + CreditWidth'(inv_credit_i[sm]);
         token_q       <= boundary ? budget_i : token - BudgetWidth'(send[sm]);
         inv_valid_q   <= send[sm];
-        blocked_q[sm] <= 32'(waiting) >= 32'(token) || 32'(waiting) >= 32'(credit_q);
+        blocked_q[sm] <= waiting != '0 && (32'(waiting) >= 32'(token) || 32'(waiting) >= 32'(credit_q));
       end
     end
 

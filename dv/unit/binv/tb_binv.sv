@@ -133,6 +133,7 @@ module tb_binv;
   // the invalidations seen on the links
   bit                       job_live_valid    [ Jobs];
   bit                       job_store         [ Jobs];
+  bit                       job_credit        [ Jobs];
   logic [LineAddrWidth-1:0] job_line          [ Jobs];
   logic [MaxSetIdWidth-1:0] job_set           [ Jobs];
   logic [        NumSm-1:0] job_send          [ Jobs];
@@ -536,6 +537,7 @@ module tb_binv;
         if (index_free_from[j] == prev) cov_index_reused_early++;
         job_live_valid[j] = 1'b1;
         job_store[j]      = job_cmd.store;
+        job_credit[j]     = job_cmd.hold && !job_cmd.hold_read;
         job_line[j]       = job_cmd.line;
         job_set[j]        = job_cmd.set;
         job_send[j]       = job_cmd.sms[NumSm-1:0];
@@ -552,6 +554,7 @@ module tb_binv;
         added = job_cmd.sms[NumSm-1:0] & ~earlier[j];
         job_send[j] |= added;
         job_fresh[j] = added;
+        if (job_cmd.hold && !job_cmd.hold_read) job_credit[j] = 1'b1;
         if ((earlier[j] & ~acked[j]) == '0 && acked[j] != '0) begin
           if (added != '0) cov_merge_keeps_alive++;
           else if (job_cmd.hold) cov_merge_into_death++;
@@ -762,23 +765,30 @@ module tb_binv;
     // which runs one cycle ahead of the port window
     for (int s = 0; s < NumSm; s++) begin
       bit waiting;
+      bit counted;
       waiting = 1'b0;
+      counted = 1'b0;
       for (int j = 0; j < Jobs; j++) if (job_live_valid[j] && job_send[j][s]) waiting = 1'b1;
+      for (int j = 0; j < Jobs; j++)
+        if (job_live_valid[j] && job_send[j][s] && job_credit[j]) counted = 1'b1;
       if (!waiting && credit[s] >= 3 && tokens_left(s) >= 3 &&
           window_start + window_length - cycle >= 3) begin
         sm_free_run[s]++;
       end else begin
         sm_free_run[s] = 0;
       end
-      if ((credit[s] == 0 || tokens_left(s) == 0) && window_start + window_length - cycle >= 3) begin
+      if ((credit[s] == 0 || tokens_left(s) == 0) && counted &&
+          window_start + window_length - cycle >= 3) begin
         sm_out_run[s]++;
       end else begin
         sm_out_run[s] = 0;
       end
+
       if (sm_free_run[s] >= 3 && sm_blocked[s])
         fail($sformatf("sm %0d reported blocked with tokens, credits and nothing to send", s));
-      if (sm_out_run[s] >= 2 && !sm_blocked[s])
-        fail($sformatf("sm %0d reported free without a token or a link credit", s));
+      // this model drops a sent invalidation one cycle after the unit does
+      if (sm_out_run[s] >= 3 && !sm_blocked[s])
+        fail($sformatf("sm %0d reported free with a store invalidation and no token or link credit", s));
       if (sm_blocked[s]) cov_blocked++;
     end
     if (sm_unblock != ((blocked_last & ~sm_blocked) != '0))

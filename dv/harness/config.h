@@ -27,12 +27,13 @@ struct BuildConfig {
   int axi_data_width;
   int epoch_cycles;
   int evict_jobs;
+  int issue_credits;
 };
 
 #ifdef BXW_SMALL
-constexpr BuildConfig kCfg = {"small", 8, 8, 256, 64, 8, 16, 64, 16, 16, 28, 8, 8, 2, 4, 128, 4096, 4};
+constexpr BuildConfig kCfg = {"small", 8, 8, 256, 64, 8, 16, 64, 16, 16, 28, 8, 8, 2, 4, 128, 4096, 4, 12};
 #else
-constexpr BuildConfig kCfg = {"large", 32, 16, 512, 128, 8, 16, 128, 32, 32, 40, 8, 8, 2, 4, 256, 4096, 8};
+constexpr BuildConfig kCfg = {"large", 32, 16, 512, 128, 8, 16, 128, 32, 32, 40, 8, 8, 2, 4, 256, 4096, 8, 24};
 #endif
 
 constexpr int kAddrWidth = 48;

@@ -663,6 +663,52 @@ Tests
        responses per cycle must be at least 0.90 of the other run's, and both
        figures are reported
      - Requests (ports of other SMs not held back); Budget
+   * - ``throttled_store_eviction_stream``
+     - ``BUDGET`` 1 and ``WINDOW`` 1,000 with ``POLICY`` forced inclusive.
+       SM 0 reads sector 0 of ``Cfg.Ways`` lines of set 40 and of line X in
+       set 41, all delivered tracked. SM 2 then sends read misses to new
+       lines of set 40 whenever its L1 can issue, so every miss needs the
+       frame of a line that SM 0 tracks. Once SM 0 has received its first
+       eviction invalidation, SM 1 stores to X. The store must be answered
+       after SM 0's acknowledge of X and within ``Cfg.EvictJobs`` + 3
+       windows of its issue (11,000 cycles large, 7,000 small). This allows
+       one window for the store to be performed once SM 0 has a token again,
+       one turn for each of the ``Cfg.EvictJobs`` eviction jobs that can be
+       live ahead of its job, its own turn, and one window for the
+       acknowledge. SM 0 must receive an eviction invalidation after the
+       store was issued, so that eviction jobs competed with it
+     - Budget; Invalidations; Requests that meet (credits or budget
+       exhausted)
+   * - ``throttled_store_job_wake``
+     - ``BUDGET`` 1 and ``WINDOW`` 20,000, and SM 0 acknowledges 2,000
+       cycles after each invalidation. SM 0 tracks A and B. In one window SM 3
+       stores to A, which spends SM 0's token, and SM 5 stores to B, which
+       must wait for the next window. Once SM 0 has received the
+       invalidation of A, SM 6 stores to the same sector of A. It needs no
+       invalidation of SM 0 and joins A's job, so it must be answered after
+       SM 0's acknowledge of A and at most 300 cycles later, which covers a
+       retry through arbitration (97 cycles), the tag pipe and the response.
+       SM 3's store must be answered after that acknowledge, and SM 5's
+       only after the next window boundary and SM 0's acknowledge of B. SM
+       6's store was issued after SM 3's had been performed, so a read of the
+       sector by SM 7 must return SM 6's bytes
+     - Budget; Invalidations (joining a job); Ordering
+   * - ``throttled_queued_store_credits``
+     - ``BUDGET`` 1 and ``WINDOW`` 20,000. ``Cfg.IssueCredits`` lines (24
+       large, 12 small) of one forced exclusive window are read by SM 5,
+       sector 0 and then sector 1, so that the hinted read hit drops sector
+       1 from the slice. With the window disabled, SM 0 reads sector 0 of
+       each line and turns it inclusive, and SM 6 tracks line L. With the
+       fills held, SMs 1 to 6 store to sector 1 of each line, so each store
+       is queued on a miss of a line that SM 0 shares. The first fill is
+       released and its store spends SM 0's token, and a second store to
+       line 1 takes its credit back. The other fills are then released, and
+       ``Cfg.IssueCredits`` stores must wait for SM 0. SM 7's store to L
+       needs a credit and SM 6's invalidation only, so it must be answered
+       within 400 cycles of its issue, after SM 6's acknowledge. The latency
+       is reported
+     - Budget; Invalidations; Requests that meet (credits or budget
+       exhausted)
    * - ``hunt_hot_set``
      - Every kind and scope from every SM on ``Cfg.Ways`` plus 1 lines of
        one set and one atomic line, with 25% system scope, L1s of 8 sectors,

@@ -139,9 +139,10 @@ BXW_TEST(throttled_store_eviction_stream) {
       int way = -1;
       for (int i = 0; i < kCfg.ways; i++)
         if (ways[static_cast<size_t>(i)] == event.line) way = i;
-      INFO("%s: sm0 received job %d @%llu (window %llu) for %s %d, acknowledged @%llu", name, event.job,
-           (unsigned long long)event.cycle, (unsigned long long)((event.cycle - start) / kWindow),
-           way < 0 ? "X" : "way", way, (unsigned long long)tb.l1[kThrottled]->ack_cycle(event.line, event.cycle));
+      std::string target = way < 0 ? "X" : "way " + std::to_string(way);
+      INFO("%s: sm0 received job %d @%llu (window %llu) for %s, acknowledged @%llu", name, event.job,
+           (unsigned long long)event.cycle, (unsigned long long)((event.cycle - start) / kWindow), target.c_str(),
+           (unsigned long long)tb.l1[kThrottled]->ack_cycle(event.line, event.cycle));
     }
   }
   if (store->done && store->result.status != kStatusOk)

@@ -489,9 +489,11 @@ The first window and the first victim epoch start in the same cycle, which is
 ``WINDOW`` keeps its value, the window boundaries fall at multiples of
 ``WINDOW`` cycles from that cycle.
 
-An SM is throttled while the invalidations still to be sent to it by the jobs
-of stores and atomics are at least as many as its tokens left in the window or
-its link credits. Invalidations of eviction jobs are not counted. The
+An SM is throttled while invalidations are still to be sent to it by the jobs
+of stores and atomics and they are at least as many as its tokens left in the
+window or its link credits. Invalidations of eviction jobs are not counted, so
+one store or atomic can always create or join a job that names the SM and wait
+for its turn among the eviction jobs. The
 invalidations waiting for one SM are chosen round-robin over the job indices,
 so a job waits for at most ``Cfg.Jobs`` - 1 invalidations of other jobs to
 that SM.

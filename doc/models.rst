@@ -192,25 +192,47 @@ has one frame, so every miss on the other line evicts. The model contains:
   and the SMs still to be invalidated. Jobs are created and merged at T3 as
   the microarchitecture lists, a merge adds only SMs that the job does not
   hold, a dead job is freed on the next edge and broadcast on ``job_done``,
-  and a freed index stays out of use for four cycles;
+  and a freed index stays out of use for four cycles. An eviction job counts
+  against its class until its index is back in use, and that retirement is
+  the unblock of a freed eviction job;
 * the job lookup in T2, corrected at T3 for a store job created by the
   operation in T4 and confirmed live, and the exact victim lookup at T3;
 * inv pending, set by a store job and cleared by the job-done pass when the
   line has no live job;
 * held responses, with store slots covered by the issue credits, read slots
-  taken at T3, a read target behind a store target of its MSHR taking a slot
-  without a check, and the release of a slot after its job was freed;
-* the replay queue with the replay reasons, the registered ``replay_waiting``
-  and ``evict_waiting`` flags, the arbiter mask for SMs whose head request
-  matches a queued line, the issue limit that keeps free replay entries for
-  every request between T0 and T3, and the unblock pulse with its four-cycle
-  window. Unblock comes from the freed MSHR, a released read slot, a freed
-  eviction job, and one cycle after a replayed request leaves T3 without
-  being replayed again;
+  taken at T3, and a read target behind a store target of its MSHR taking a
+  slot without a check. A read slot is released after its job was freed, and
+  a store slot after the job's index is back in use, which returns its
+  credit;
+* the issue credits, taken at T3 from the registered count by a store that
+  creates or merges into a job or is appended to the open MSHR, and by no
+  other store. A store that needs a credit while none is left waits with
+  ``WaitCredit``. A store whose job would name a blocked SM, or would merge
+  into a job that still has to invalidate one, takes no credit and waits
+  with ``WaitSm``;
+* a blocked state per SM, which the environment sets at any time for an SM
+  with a copy or an invalidation to take and clears at any time. T3 sees it
+  through a register, one cycle late, and no invalidation is sent to a
+  blocked SM;
+* the shared replay queue with the replay reasons, the registered
+  ``replay_waiting`` and ``evict_waiting`` flags, the arbiter mask for SMs
+  whose head request matches a queued line, the issue limit that keeps free
+  shared entries for every request between T0 and T3, and the unblock pulse
+  with its four-cycle window. Unblock comes from the freed MSHR, a released
+  read slot, a retired eviction job, and one cycle after a replayed request
+  leaves T3 without being replayed again;
+* the hold queue, which takes ``WaitReadHold``, ``WaitEvictJob``,
+  ``WaitCredit`` and ``WaitSm``, and ``WaitOrder`` behind an entry of its
+  line. Its entries are released together by a released read slot, a retired
+  eviction job, a returned credit or a blocked bit that falls. The head
+  leaves after the shared head and only while the issue limit holds, and an
+  SM with an operation in the hold queue or on its way back from it is not
+  issued;
 * the order compares of the microarchitecture (Replay queue): at T2 against
-  the replay queue entries valid in that cycle and against T0, registered for
-  T3, and at T3 against the request in T4 when that request was replayed. A
-  replay entry leaves for T0 only when T0 is empty or accepted by T1.
+  the entries of both queues valid in that cycle and against T0, registered
+  for T3, and at T3 against the request in T4 when that request was
+  replayed. A queue entry leaves for T0 only when T0 is empty or accepted by
+  T1.
 
 Each L1 is reduced to the tracked copy of each line, with its data version
 and the frame that delivered it. An invalidation drops the copy and is
@@ -223,9 +245,11 @@ A response leaves the slice at T3, or when its held slot is released.
 
    * - Size
      - ``pipeline``
+     - ``pipeline-stuck``
      - ``pipeline-targets``
      - ``pipeline-replays``
    * - SMs, lines, requests per SM
+     - 2, 2, 2
      - 2, 2, 2
      - 2, 2, 2
      - 2, 2, 2
@@ -233,35 +257,53 @@ A response leaves the slice at T3, or when its held slot is released.
      - 1, 1
      - 1, 1
      - 1, 1
+     - 1, 1
    * - Targets per MSHR
+     - 2
      - 2
      - 3
      - 2
    * - Issue credits, eviction jobs, jobs
      - 1, 1, 2
+     - 1, 1, 2
      - 2, 1, 3
      - 1, 1, 2
    * - Read slots, held responses
      - 2, 3
+     - 2, 3
      - 2, 4
      - 2, 3
-   * - Replay queue entries
-     - 2
-     - 2
-     - 3
+   * - Shared replay entries, hold queue entries
+     - 2, 4
+     - 2, 4
+     - 2, 4
+     - 3, 4
+   * - Blocked SM
+     - One block, cleared at any time
+     - One block, never cleared
+     - None
+     - None
 
 The SMs are a scalarset, so the verifier keeps one state of each pair that
 differs only by swapping the two SMs. The read-slot offers are scaled down
 with the table. A request takes a read slot only while both are free (the
 design asks for eight of sixteen), and a read target leaves the MSHR only
 while one is free (four of sixteen). The issue limit keeps as many requests
-between T0 and T3 as there are free replay entries, so only
+between T0 and T3 as there are free shared entries, so only
 ``pipeline-replays`` has three requests in flight at once.
 
-The model follows the microarchitecture as it now stands, except that it has
-one replay queue. Requests that wait for a job or a read slot share it with
-every other replay, with no limit per SM, and a miss chooses its victim on
-every pass through T2.
+``pipeline`` and ``pipeline-stuck`` block one SM at most once in a run. The
+block is made while a store is still to be performed and the SM has a copy
+or an invalidation to take, because a block made earlier only delays
+invalidations, which the model does anyway, and changes no decision before
+that store reaches T3. In ``pipeline-stuck`` the blocked SM never recovers
+and the liveness check is replaced by the progress check below.
+
+The model follows the microarchitecture as it now stands, except for the
+issue credits. It takes them at T3 only when a job or a target needs one, and
+it has the blocked state and the two new wait reasons. The microarchitecture
+and the RTL still take the credit when a store leaves its SM's port queue.
+A miss chooses its victim on every pass through T2.
 
 .. list-table::
    :header-rows: 1
@@ -294,49 +336,89 @@ every pass through T2.
    * - A fill-done pass meets no live job of its line, and a read target that
        meets one finds a free read slot
      - Assertions at T3
-   * - The job table, the held responses and the replay queue never overflow
+   * - The job table, the held responses and both queues never overflow
      - Assertions
+   * - A store holds a credit only in a held slot or as an appended target
+       not yet performed, so no waiting store holds one. Every held store
+       has its credit, and the free, returning and held credits add up to
+       the issue credits
+     - Invariants and an assertion at release
+   * - A store waits with ``WaitCredit`` or ``WaitSm`` only when, on the
+       reference word and job table, it would create or merge into a job.
+       A store target that needs a job has a credit
+     - Assertions at T3
    * - A busy frame is never chosen as victim, no two ways hold one line, and
        a busy frame is owned by the MSHR
      - Assertion and invariants
    * - From every state, a state is reachable in which every request has been
-       answered, and one in which the MSHR, the job table and the held
-       responses are empty
+       answered and the MSHR, the job table and the held responses are empty
      - Liveness
+   * - While SM b stays blocked, from every state a state is reachable in
+       which every issued request has been answered, except those that need
+       b (next paragraph)
+     - Liveness in ``pipeline-stuck``
+
+A request needs the blocked SM b when a live job of its line still has to
+invalidate b, when it is a store of another SM to a line that b shares, when
+a store of its line that needs b waits in the hold queue, or when it is a read
+of a line with a live job while a read slot is held for a job that needs b. A
+request also needs b when an earlier request of its SM that needs b has not
+been performed and the two share the line, or the later one waits at the port
+because its SM has an operation in the hold queue. When the MSHR waits for a
+job that needs b, or for a read slot held for one, every request is excused,
+because a miss whose victim has sharers is left as it was.
 
 Cover points make sure that the runs reach the job table: a read held or
 replayed for a read slot, store jobs created at a hit and by a target, stores
 and store targets merged into a live job, eviction jobs created and merged, a
 read target held, a store job created while a freed index waits out its four
 cycles, order replays by the T2 compares and by the T3 compare with T4,
-performed order replays, and a job-done pass that clears inv pending. A cover
-that is never hit fails the run, and the verifier then skips the liveness
-check, so a run with a rule switched off must drop the covers that the rule
-makes unreachable. The four covers that
-need a second issue credit or a third target are checked only in
-``pipeline-targets``.
+performed order replays, a job-done pass that clears inv pending, stores and
+store targets that wait for a credit, a store that waits for a blocked SM, a
+store that takes a credit in the cycle in which an SM it names is blocked, and
+a store target whose job names a blocked SM. A cover that is never hit fails
+the run, and the verifier then skips the liveness check, so a run with a rule
+switched off must drop the covers that the rule makes unreachable. The four
+covers that need a second issue credit or a third target are checked only in
+``pipeline-targets``, the three that need a blocked SM only in ``pipeline``
+and ``pipeline-stuck``, and the cover of a store target that waits for a
+credit is dropped from ``pipeline-targets``, which has two credits and does
+not reach it.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * With one MSHR and one frame, the memory read of an MSHR waits for the job
   of its victim, so at most one eviction job is live and the eviction class
-  never runs out. ``WaitEvictJob``, ``evict_waiting``, the renewed victim
-  choice after such a replay, and a miss that waits for a live job of its
-  own line are therefore not reached. They need two MSHRs.
+  runs out only while a freed eviction job waits out its four cycles. The
+  renewed victim choice after a ``WaitEvictJob`` replay and a miss that waits
+  for a live job of its own line need two MSHRs.
+* With one frame, a store to the second line needs the frame of the first,
+  whose eviction waits for any blocked SM that shares it. Credits held by
+  jobs that name a blocked SM can therefore stop only stores to the same
+  line, which need that SM anyway, and the model cannot show them stopping a
+  store to another line whose job names no blocked SM. That needs two
+  frames.
+* A new frame has no sharers, so an appended or allocating store never
+  meets a blocked sharer at T3, and an allocation on a resident frame with
+  other sharers, which takes a credit, is not modelled.
 * The registered offers (``alloc_ok``, ``job_ok``, ``evict_job_ok``,
   ``read_hold_ok``, ``target_hold_ok``) are replaced by the live counts with
   the thresholds above. The issue limit counts the requests in T2 and T3,
   the one replayed on that edge and the one entering T0.
-* The hold queue is not modelled. Every replay waits in the one queue, in
-  order with the others, and leaves at any unblock, so the hold queue, the
-  limit of live requests per SM, ``hold_release`` and the release of
-  ``WaitPool`` entries by count are not checked.
-* An unblock makes the waiting entries ready at the edge of the event that
-  causes it.
-* Sending and acknowledging an invalidation are one step, so credits,
-  tokens and the to-send and to-acknowledge sets are not told apart. Two
-  job-done passes of one line that wait for T1 together are one pass.
+* The limit of live requests per SM and the release of ``WaitPool`` entries
+  by count are not modelled.
+* An unblock or a hold release makes the waiting entries ready at the edge
+  of the event that causes it. The hold queue has no window after a
+  release, because every release of the model comes on the edge on which a
+  T3 decision that missed it is written.
+* Sending and acknowledging an invalidation are one step, so link credits,
+  tokens and the to-send and to-acknowledge sets are not told apart. The
+  blocked state stands for tokens or link credits running out and coming
+  back, and a job that still has to invalidate a blocked SM has an unsent
+  invalidation for it. Two job-done passes of one line that wait for T1
+  together are one pass.
+* An SM is blocked at most once in a run, and never both SMs at once.
 * Write-back buffer, write tracker, data banks, the pipeline freeze, victim
   fills, modes, epochs, sectors and masks, atomics, fill errors and system
   scope are not modelled.
@@ -373,26 +455,35 @@ Results
      - 86 s
      - No error
    * - ``pipeline``
-     - 531,293
-     - 1,468,616
-     - 22 s
+     - 2,672,177
+     - 7,314,948
+     - 186 s
+     - No error, every cover hit
+   * - ``pipeline-stuck``
+     - 1,527,627
+     - 4,069,456
+     - 52 s
      - No error, every cover hit
    * - ``pipeline-targets``
-     - 908,461
-     - 2,486,800
-     - 46 s
+     - 1,239,811
+     - 3,254,268
+     - 91 s
      - No error, every cover hit
    * - ``pipeline-replays``
-     - 566,973
-     - 1,552,034
-     - 27 s
+     - 1,325,387
+     - 3,443,038
+     - 85 s
      - No error, every cover hit
 
-The times are those of one ``make model`` run with three verifier threads
-(``--threads 3`` added to ``MODEL_RUMUR_FLAGS``) on an 8-core machine that
-other jobs shared, which took six and a half minutes in all with
-compilation. Each rule was also switched off in turn, in the configuration
-where it can be reached.
+The times of the protocol runs are those of one ``make model`` run with three
+verifier threads (``--threads 3`` added to ``MODEL_RUMUR_FLAGS``) on an
+8-core machine that other jobs shared. The protocol model has not changed
+since, and those runs were not repeated. The pipeline runs were repeated
+after the change of the issue credits, one at a time with two verifier
+threads on a machine whose two cores other jobs shared, and each took
+another 35 to 45 s to generate and compile. In ``pipeline`` the liveness
+proof after the search takes most of the time. Each rule was also switched
+off in turn, in the configuration where it can be reached.
 
 .. list-table::
    :header-rows: 1
@@ -417,26 +508,37 @@ where it can be reached.
      - No error, with 2.6 times the states
    * - T2 compare with T0 (``RULE_T2_ORDER``)
      - ``pipeline``
-     - Fails after 97,622 states: a read overtakes its SM's older store in
-       the timing of case 5 below, with the read in T2 as the replayed store
-       enters T0
+     - Fails after 49,757 states: a request is performed ahead of an older
+       request of its SM to the same line. Before the change of the issue
+       credits it failed after 97,622 states in the timing of case 5 below
    * - T3 compare with a replayed request in T4 (``RULE_T4_ORDER``)
-     - ``pipeline``, ``pipeline-replays``
-     - No error in ``pipeline``, with 540,993 states. ``pipeline-replays``
-       fails after 150,583 states. SM 0 reads line A twice, one cycle apart.
-       The first read is replayed at T3 only because ``replay_waiting`` is
-       set, while the ``WaitMshr`` entry that set it has just left the queue.
-       The flag is clear in the next cycle, so the second read, compared at
-       T2 before the first was queued, allocates the free MSHR and is
-       performed first
+     - ``pipeline-replays``
+     - Fails after 370,971 states, as above. Before the change of the issue
+       credits it failed after 150,583 states: SM 0 reads line A twice, one
+       cycle apart. The first read is replayed at T3 only because
+       ``replay_waiting`` is set, while the ``WaitMshr`` entry that set it has
+       just left the queue. The flag is clear in the next cycle, so the
+       second read, compared at T2 before the first was queued, allocates the
+       free MSHR and is performed first. It did not fail in ``pipeline``
    * - Unblock after a replayed request leaves T3 (``RULE_ORDER_UNBLOCK``)
-     - ``pipeline``, ``pipeline-replays``
-     - No error in ``pipeline``, with 407,893 states. ``pipeline-replays``
-       reports a state from which not every request can be answered
+     - ``pipeline-replays``
+     - Reports, after the search of 912,629 states, a state from which not
+       every request can be answered. Before the change of the issue credits
+       it did not fail in ``pipeline``
+   * - A returned credit releases the hold queue (``RULE_CREDIT_RELEASE``)
+     - ``pipeline-replays``
+     - Reports, after the search of 1,322,719 states, a state from which
+       not every request can be answered
+   * - A falling blocked bit releases the hold queue
+       (``RULE_UNBLOCKED_RELEASE``)
+     - ``pipeline``
+     - Reports, after the search of 2,583,709 states, a state from which
+       not every request can be answered
 
-The liveness checks were also shown to fail. With the unblock of a freed MSHR
-removed, ``pipeline`` reports a state from which not every request can be
-answered.
+The liveness checks of the model before the change of the issue credits were
+also shown to fail. With the unblock of a freed MSHR removed, ``pipeline``
+reported a state from which not every request can be answered. That was not
+repeated.
 
 Counterexamples
 ---------------
@@ -539,12 +641,28 @@ stated in the interface specification or the microarchitecture document.
 * A store or atomic target that needs a new job waits until a job entry is
   free. The design reserves that entry with the issue credit, so it never
   waits there.
+* A held store slot is released, and its credit returned, when its job's
+  index is back in use, and an eviction job counts against its class until
+  then, as in the RTL. Otherwise a credit taken at T3 in the cycle after its
+  return could find no free job index, because the freed one still waits
+  out its four cycles.
 * A replay queue entry written while the unblock window is open may leave
   the queue on the next edge.
 * ``replay_waiting`` and ``evict_waiting`` show the queue as it was in the
   previous cycle.
-* A store takes its issue credit when it enters T0 and returns it at T3 when
-  it is performed without a hold, or when its held slot is released.
+* A store takes its issue credit at T3 when it creates or merges into a job
+  or is appended to the open MSHR, and returns it when its held slot is
+  released or when it is performed as a target without a job. An
+  allocating store takes none, because its line has no other sharer.
+* A store that waits for a blocked SM holds back every later request to its
+  line from every SM, through the order compare, so reads of the line wait
+  as they would for the job the store would have made.
+* A store that T3 sends to wait for an SM whose blocked bit falls in the
+  same cycle is released on that edge and decides again.
+* An appended store takes its credit before the fill-done pass can add
+  sharers ahead of it, and it is never sent back, so it can hold a credit
+  for a job that names a blocked SM. The runs reach this case, which adds
+  to the stores that take a credit in the cycle in which an SM is blocked.
 * The L1 compares a hinted response's epoch with the current one when the
   response arrives, and installs it untracked when it is two or more
   advances old.
@@ -612,7 +730,9 @@ read is delivered untracked while the job lookup finds a live job of its
 line, and every replay carries its reason. T1 has no register, and the order
 compares are placed as in the RTL (Replay queue). With them the model finds
 no counterexample, and it needs no compare that the microarchitecture does
-not state. The model has one replay queue where the RTL has two.
+not state. Like the RTL, it has a shared queue and a hold queue. Its issue
+credits, blocked state, ``WaitCredit`` and ``WaitSm`` are ahead of the RTL,
+which takes the credit at the port.
 
 SM L1 pipeline model
 --------------------

@@ -8,7 +8,7 @@ MODEL_RUMUR_FLAGS ?= --deadlock-detection off --set-capacity 1000000000
 
 # run name, source, edits to the source's constants
 MODEL_RUNS := protocol-tracking protocol-victim protocol-frames protocol-frames-victim pipeline \
-              pipeline-targets pipeline-replays
+              pipeline-stuck pipeline-targets pipeline-replays
 
 protocol-tracking_SOURCE := protocol.m
 protocol-tracking_EDIT := -e ''
@@ -31,14 +31,30 @@ pipeline_EDIT := -e '/cover .*"store merged into a live job"/d' \
                  -e '/cover .*"store job created beside a quarantined index"/d' \
                  -e '/cover .*"read target held"/d' \
                  -e '/cover .*"store target merged into a live job"/d'
+
+# the blocked SM stays blocked, so only the progress of the other requests is checked
+pipeline-stuck_SOURCE := pipeline.m
+pipeline-stuck_EDIT := $(pipeline_EDIT) \
+                       -e 's/^  STUCK : false;/  STUCK : true;/' \
+                       -e '/^liveness "every request answered/,/end));/d'
+
+# SMs are blocked only in the first two runs, to keep the larger ones within the time limit
+pipeline_NO_BLOCKS := -e 's/^  BLOCKS : 1;/  BLOCKS : 0;/' \
+                      -e '/cover .*"store waits for a blocked SM"/d' \
+                      -e '/cover .*naming an SM blocked in this cycle/d' \
+                      -e '/"store target creates a job naming a blocked SM"/d'
+
 pipeline-targets_SOURCE := pipeline.m
 pipeline-targets_EDIT := -e 's/^  ISSUE_CREDITS : 1;/  ISSUE_CREDITS : 2;/' \
-                         -e 's/^  TARGETS : 2;/  TARGETS : 3;/'
+                         -e 's/^  TARGETS : 2;/  TARGETS : 3;/' \
+                         -e '/cover .*"store target waits for a credit"/d' \
+                         $(pipeline_NO_BLOCKS)
 
 # a third replay entry lets three requests be in flight at once
 pipeline-replays_SOURCE := pipeline.m
 pipeline-replays_EDIT := $(pipeline_EDIT) \
-                         -e 's/^  REPLAYS : 2;/  REPLAYS : 3;/'
+                         -e 's/^  REPLAYS : 2;/  REPLAYS : 3;/' \
+                         $(pipeline_NO_BLOCKS)
 
 # SM L1 pipeline: one line with every request kind, then two lines in one way
 MODEL_RUNS += l1-pipeline l1-pipeline-evict

@@ -4,6 +4,7 @@ const
   WAYS : 1;
   REQUESTS : 2;
   REPLAYS : 2;
+  HOLDS : SMS * REQUESTS;
   TARGETS : 2;
   UNBLOCK_WINDOW : 4;
   ISSUE_CREDITS : 1;
@@ -17,10 +18,16 @@ const
   REQUEST_HOLD_FREE : 2;
   TARGET_HOLD_FREE : 1;
 
+  -- times an SM may run out of tokens or link credits, and whether it then stays out of them
+  BLOCKS : 1;
+  STUCK : false;
+
   -- design rules, switched off only to show what each one prevents
   RULE_T2_ORDER : true;
   RULE_T4_ORDER : true;
   RULE_ORDER_UNBLOCK : true;
+  RULE_CREDIT_RELEASE : true;
+  RULE_UNBLOCKED_RELEASE : true;
 
 type
   sm_t : scalarset(SMS);
@@ -33,6 +40,8 @@ type
   version_t : 0..SMS*REQUESTS;
   replay_t : 0..REPLAYS-1;
   replay_count_t : 0..REPLAYS;
+  hold_t : 0..HOLDS-1;
+  hold_count_t : 0..HOLDS;
   target_t : 0..TARGETS-1;
   target_count_t : 0..TARGETS;
   window_t : 0..UNBLOCK_WINDOW;
@@ -41,11 +50,12 @@ type
   held_t : 0..HELD-1;
   held_count_t : 0..HELD;
   credit_t : 0..ISSUE_CREDITS;
+  block_count_t : 0..BLOCKS;
 
   kind_e : enum { KindRead, KindStore };
   op_e : enum { OpNone, OpRequest, OpFillDone, OpTarget, OpJobDone };
   mshr_e : enum { MshrFree, MshrOpen, MshrFilled, MshrClosed, MshrServe };
-  wait_e : enum { WaitMshr, WaitReadHold, WaitEvictJob, WaitOrder };
+  wait_e : enum { WaitMshr, WaitReadHold, WaitEvictJob, WaitOrder, WaitCredit, WaitSm };
 
   way_state_t : record
     valid : boolean;
@@ -66,6 +76,7 @@ type
     kind : kind_e;
     seq : seq_t;
     from_replay : boolean;
+    from_hold : boolean;
     wait : wait_e;
   end;
 
@@ -142,6 +153,7 @@ var
   held : array [held_t] of held_rec_t;
   release_unblock : boolean;
   order_unblock : boolean;
+  credit_returns : credit_t;
 
   replay : array [replay_t] of op_t;
   replay_ready : array [replay_t] of boolean;
@@ -149,6 +161,15 @@ var
   replay_waiting : boolean;
   evict_waiting : boolean;
   window : window_t;
+
+  hold_queue : array [hold_t] of op_t;
+  hold_ready : array [hold_t] of boolean;
+  hold_count : hold_count_t;
+  waiters : array [sm_t] of issued_t;
+  blocked : array [sm_t] of boolean;
+  blocked_q : array [sm_t] of boolean;
+  stuck : array [sm_t] of boolean;
+  blocks : block_count_t;
 
   heads : array [sm_t] of op_t;
   issued : array [sm_t] of issued_t;
@@ -164,6 +185,7 @@ var
   version : array [line_t] of version_t;
   observed : array [line_t] of version_t;
   copies : array [sm_t] of array [line_t] of copy_t;
+  has_credit : array [sm_t] of array [index_t] of boolean;
 
 procedure clear_op(var o : op_t);
 begin
@@ -174,6 +196,7 @@ begin
   undefine o.kind;
   undefine o.seq;
   undefine o.from_replay;
+  undefine o.from_hold;
   undefine o.wait;
 end;
 
@@ -284,7 +307,7 @@ var
 begin
   count := 0;
   for j : job_t do
-    if jobs[j].valid & !jobs[j].store then
+    if (jobs[j].valid | jobs[j].quarantine > 0) & !jobs[j].store then
       count := count + 1;
     end;
   end;
@@ -313,8 +336,124 @@ end;
 
 function eligible(s : sm_t) : boolean;
 begin
-  return heads[s].op = OpRequest & !masked(s) &
-         (heads[s].kind = KindRead | credits > 0);
+  return heads[s].op = OpRequest & !masked(s) & waiters[s] = 0;
+end;
+
+function job_names_blocked(j : job_t) : boolean;
+begin
+  return exists u : sm_t do jobs[j].pending[u] & blocked_q[u] end;
+end;
+
+function other_sharer_blocked(w : way_state_t; s : sm_t) : boolean;
+begin
+  return exists u : sm_t do u != s & w.sharers[u] & blocked_q[u] end;
+end;
+
+-- reference view of whether a store at T3 would create or merge into a job
+function store_needs_job(s : sm_t; l : line_t) : boolean;
+begin
+  return line_has_job(l) |
+         (word_hit(arch, l) & exists u : sm_t do u != s & arch[word_way(arch, l)].sharers[u] end);
+end;
+
+function hold_line_waits(l : line_t) : boolean;
+begin
+  return exists r : hold_t do r < hold_count & hold_queue[r].line = l end;
+end;
+
+function read_slot_needs_sm(b : sm_t) : boolean;
+begin
+  return exists h : held_t do
+    held[h].valid & held[h].read & jobs[held[h].job].valid & jobs[held[h].job].pending[b]
+  end;
+end;
+
+-- requests that cannot finish while SM b stays blocked
+function line_needs_sm(b : sm_t; s : sm_t; k : kind_e; l : line_t) : boolean;
+begin
+  if line_has_job(l) then
+    if jobs[line_job(l)].pending[b] then
+      return true;
+    end;
+  end;
+  if k = KindStore & s != b & word_hit(arch, l) then
+    if arch[word_way(arch, l)].sharers[b] then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function needs_sm(b : sm_t; s : sm_t; i : index_t) : boolean;
+var
+  l : line_t;
+begin
+  l := request_line[s][i];
+  if line_needs_sm(b, s, request_kind[s][i], l) then
+    return true;
+  end;
+
+  -- every later request of the line is kept behind a store that waits for b
+  if exists r : hold_t do
+       r < hold_count & hold_queue[r].line = l &
+       line_needs_sm(b, hold_queue[r].sm, hold_queue[r].kind, l)
+     end then
+    return true;
+  end;
+  if request_kind[s][i] = KindRead & !performed[s][i] & line_has_job(l) & read_slot_needs_sm(b) then
+    return true;
+  end;
+  return false;
+end;
+
+function mshr_needs_sm(b : sm_t) : boolean;
+begin
+  if mshr_state = MshrFree then
+    return false;
+  end;
+  if mshr_wait_victim then
+    if jobs[mshr_victim_job].pending[b] then
+      return true;
+    end;
+  end;
+  if mshr_wait_own then
+    if jobs[mshr_own_job].pending[b] then
+      return true;
+    end;
+  end;
+  if mshr_state = MshrServe & mshr_injected < mshr_count then
+    if request_kind[mshr_targets[mshr_injected].sm][mshr_targets[mshr_injected].index] = KindRead &
+       read_holds_free() < TARGET_HOLD_FREE & read_slot_needs_sm(b) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- an unperformed request of its SM ahead of it needs SM b, and it shares the
+-- line or waits at the port behind a hold queue entry
+function behind_sm(b : sm_t; s : sm_t; i : index_t) : boolean;
+begin
+  return exists j : index_t do
+    j < i & !performed[s][j] & needs_sm(b, s, j) &
+    (request_line[s][j] = request_line[s][i] |
+     (heads[s].op = OpRequest & heads[s].index = i & waiters[s] > 0))
+  end;
+end;
+
+function credits_held() : 0..SMS*REQUESTS;
+var
+  count : 0..SMS*REQUESTS;
+begin
+  count := 0;
+  for s : sm_t do
+    for i : index_t do
+      if has_credit[s][i] then
+        count := count + 1;
+      end;
+    end;
+  end;
+  return count;
 end;
 
 procedure observe(l : line_t; v : version_t);
@@ -450,14 +589,26 @@ begin
   replay_waiting := false;
   evict_waiting := false;
   window := 0;
+  for r : hold_t do
+    clear_op(hold_queue[r]);
+    hold_ready[r] := false;
+  end;
+  hold_count := 0;
+  credit_returns := 0;
+  blocks := 0;
   for s : sm_t do
     clear_op(heads[s]);
     issued[s] := 0;
+    waiters[s] := 0;
+    blocked[s] := false;
+    blocked_q[s] := false;
+    stuck[s] := false;
     for i : index_t do
       undefine request_line[s][i];
       undefine request_kind[s][i];
       performed[s][i] := false;
       answered[s][i] := false;
+      has_credit[s][i] := false;
     end;
     for l : line_t do
       copies[s][l].valid := false;
@@ -482,6 +633,7 @@ ruleset s : sm_t; k : kind_e; l : line_t do
     heads[s].line := l;
     heads[s].kind := k;
     heads[s].from_replay := false;
+    heads[s].from_hold := false;
     request_line[s][issued[s]] := l;
     request_kind[s][issued[s]] := k;
     issued[s] := issued[s] + 1;
@@ -490,9 +642,38 @@ end;
 
 -- an L1 takes an invalidation, drops its copy and acknowledges
 
+-- tokens or link credits of an SM run out and come back, or stay out
+
+ruleset s : sm_t do
+  -- a block only matters to a store still to be performed at an SM with a copy or an
+  -- invalidation to take, and any block before that is the same as one made then
+  rule "block"
+    blocks < BLOCKS & !exists u : sm_t do blocked[u] end &
+    ((exists l : line_t do copies[s][l].valid end) |
+     (exists j : job_t do jobs[j].valid & jobs[j].pending[s] end)) &
+    exists u : sm_t do
+      exists i : index_t do
+        i < issued[u] & request_kind[u][i] = KindStore & !performed[u][i]
+      end
+    end
+  ==>
+  begin
+    blocked[s] := true;
+    stuck[s] := STUCK;
+    blocks := blocks + 1;
+  end;
+
+  rule "unblock"
+    blocked[s] & !stuck[s]
+  ==>
+  begin
+    blocked[s] := false;
+  end;
+end;
+
 ruleset j : job_t; s : sm_t do
   rule "invalidate and acknowledge"
-    jobs[j].valid & jobs[j].pending[s]
+    jobs[j].valid & jobs[j].pending[s] & !blocked[s]
   ==>
   begin
     copies[s][jobs[j].line].valid := false;
@@ -513,8 +694,10 @@ ruleset h : held_t do
       deliver_untracked(held[h].sm, held[h].line, held[h].version);
       release_unblock := true;
     else
+      assert has_credit[held[h].sm][held[h].index] "held store without its credit";
       observe(held[h].line, held[h].version);
-      credits := credits + 1;
+      has_credit[held[h].sm][held[h].index] := false;
+      credit_returns := credit_returns + 1;
     end;
     answer(held[h].sm, held[h].index);
     clear_held(held[h]);
@@ -574,6 +757,8 @@ ruleset pick : sm_t; victim : way_t do
     old_ram : word_t;
     old_replay : array [replay_t] of op_t;
     old_replay_count : replay_count_t;
+    old_hold_queue : array [hold_t] of op_t;
+    old_hold_count : hold_count_t;
     s : sm_t;
     l : line_t;
     vl : line_t;
@@ -581,13 +766,18 @@ ruleset pick : sm_t; victim : way_t do
     picked : boolean;
     store_job : boolean;
     store_job_index : job_t;
-    freed_evict : boolean;
+    retired_evict : boolean;
     t0_moves : boolean;
     needs_evict : boolean;
     victim_live : boolean;
     victim_job : job_t;
     j : job_t;
     replayed_left : boolean;
+    slipped : boolean;
+    to_hold : boolean;
+    credit_back : boolean;
+    hold_release : boolean;
+    fell : boolean;
   begin
     old_t0 := t0;
     old_t2 := t2;
@@ -614,9 +804,12 @@ ruleset pick : sm_t; victim : way_t do
 
         -- an entry that leaves for T0 at this edge is still compared here
         order_t2 := (RULE_T2_ORDER & is_request(t0) & t0.line = t2.line & t0.seq < t2.seq) |
-                    exists r : replay_t do
-                      r < replay_count & replay[r].line = t2.line & replay[r].seq < t2.seq
-                    end;
+                    (exists r : replay_t do
+                       r < replay_count & replay[r].line = t2.line & replay[r].seq < t2.seq
+                     end) |
+                    (exists r : hold_t do
+                       r < hold_count & hold_queue[r].line = t2.line & hold_queue[r].seq < t2.seq
+                     end);
       end;
     end;
 
@@ -626,6 +819,7 @@ ruleset pick : sm_t; victim : way_t do
     mshr_unblock := false;
     store_job := false;
     replayed_left := false;
+    credit_back := false;
 
     -- T3 takes the word from the T4 register when it holds one
     if t3.op != OpNone then
@@ -684,9 +878,20 @@ ruleset pick : sm_t; victim : way_t do
             cover !t3_order "younger request replayed behind the request in T4";
           elsif cam then
             if (mshr_state = MshrOpen | mshr_state = MshrFilled) & mshr_count < TARGETS then
-              mshr_targets[mshr_count].sm := s;
-              mshr_targets[mshr_count].index := t3.index;
-              mshr_count := mshr_count + 1;
+              -- an appended store keeps a credit, because the fill-done pass may add sharers ahead of it
+              if t3.kind = KindStore & credits = 0 then
+                to_replay := true;
+                wait := WaitCredit;
+                cover true "store target waits for a credit";
+              else
+                if t3.kind = KindStore then
+                  credits := credits - 1;
+                  has_credit[s][t3.index] := true;
+                end;
+                mshr_targets[mshr_count].sm := s;
+                mshr_targets[mshr_count].index := t3.index;
+                mshr_count := mshr_count + 1;
+              end;
             else
               to_replay := true;
               wait := WaitMshr;
@@ -710,12 +915,34 @@ ruleset pick : sm_t; victim : way_t do
                 deliver_tracked(next_word, t3_way, s, t3.index, l);
               end;
             else
+              others := exists u : sm_t do u != s & next_word[t3_way].sharers[u] end;
+              if (job_hit & job_names_blocked(job_index)) | other_sharer_blocked(next_word[t3_way], s) then
+                to_replay := true;
+                wait := WaitSm;
+                assert store_needs_job(s, l) "store that needs no job waits for a blocked SM";
+                cover true "store waits for a blocked SM";
+              elsif (job_hit | others) & credits = 0 then
+                to_replay := true;
+                wait := WaitCredit;
+                assert store_needs_job(s, l) "store that needs no job waits for a credit";
+                cover true "store waits for a credit";
+              end;
+            end;
+            if t3.kind = KindStore & !to_replay then
               perform(s, t3.index, l);
               version[l] := version[l] + 1;
               if copies[s][l].valid then
                 copies[s][l].version := version[l];
               end;
-              others := exists u : sm_t do u != s & next_word[t3_way].sharers[u] end;
+              if job_hit | others then
+                credits := credits - 1;
+                has_credit[s][t3.index] := true;
+                slipped := exists u : sm_t do blocked[u] & u != s & next_word[t3_way].sharers[u] end;
+                if job_hit then
+                  slipped := slipped | exists u : sm_t do blocked[u] & jobs[job_index].pending[u] end;
+                end;
+                cover slipped "store takes a credit for a job naming an SM blocked in this cycle";
+              end;
               if job_hit then
                 for u : sm_t do
                   if u != s & next_word[t3_way].sharers[u] & !jobs[job_index].pending[u] then
@@ -743,7 +970,6 @@ ruleset pick : sm_t; victim : way_t do
               else
                 observe(l, version[l]);
                 answer(s, t3.index);
-                credits := credits + 1;
               end;
               for u : sm_t do
                 if u != s then
@@ -891,6 +1117,11 @@ ruleset pick : sm_t; victim : way_t do
               copies[s][l].version := version[l];
             end;
             others := exists u : sm_t do u != s & next_word[mshr_way].sharers[u] end;
+            if job_hit | others then
+              assert has_credit[s][t3.index] "store target needs a job without a credit";
+              slipped := exists u : sm_t do blocked_q[u] & u != s & next_word[mshr_way].sharers[u] end;
+              cover slipped "store target creates a job naming a blocked SM";
+            end;
             if job_hit then
               for u : sm_t do
                 if u != s & next_word[mshr_way].sharers[u] & !jobs[job_index].pending[u] then
@@ -917,7 +1148,10 @@ ruleset pick : sm_t; victim : way_t do
             else
               observe(l, version[l]);
               answer(s, t3.index);
-              credits := credits + 1;
+              if has_credit[s][t3.index] then
+                has_credit[s][t3.index] := false;
+                credit_back := true;
+              end;
             end;
             for u : sm_t do
               if u != s then
@@ -958,10 +1192,23 @@ ruleset pick : sm_t; victim : way_t do
     end;
 
     -- dead jobs are freed and broadcast on job_done
-    freed_evict := false;
+    -- store slots and the eviction count follow a job to the end of its quarantine, so a
+    -- returned credit or eviction offer always finds a free index
+    retired_evict := false;
     for k : job_t do
       if jobs[k].quarantine > 0 then
         jobs[k].quarantine := jobs[k].quarantine - 1;
+        if jobs[k].quarantine = 0 then
+          if !jobs[k].store then
+            retired_evict := true;
+          end;
+          for h : held_t do
+            if held[h].valid & !held[h].read & held[h].job = k then
+              held[h].done := true;
+            end;
+          end;
+          undefine jobs[k].store;
+        end;
       end;
     end;
     for k : job_t do
@@ -975,23 +1222,34 @@ ruleset pick : sm_t; victim : way_t do
           undefine mshr_own_job;
         end;
         for h : held_t do
-          if held[h].valid & held[h].job = k then
+          if held[h].valid & held[h].read & held[h].job = k then
             held[h].done := true;
           end;
         end;
         if jobs[k].store then
           jobdone_wait[jobs[k].line] := true;
-        else
-          freed_evict := true;
         end;
         jobs[k].valid := false;
         undefine jobs[k].line;
-        undefine jobs[k].store;
         jobs[k].quarantine := JOB_QUARANTINE;
       end;
     end;
 
-    unblock := mshr_unblock | freed_evict | release_unblock | order_unblock;
+    unblock := mshr_unblock | retired_evict | release_unblock | order_unblock;
+
+    -- the count seen at T3 is the registered one, and the blocked vector is seen a cycle late
+    credits := credits + credit_returns;
+    if credit_back then
+      credits := credits + 1;
+    end;
+    fell := exists u : sm_t do blocked_q[u] & !blocked[u] end;
+    hold_release := release_unblock | retired_evict |
+                    (RULE_CREDIT_RELEASE & (credit_returns > 0 | credit_back)) |
+                    (RULE_UNBLOCKED_RELEASE & fell);
+    for u : sm_t do
+      blocked_q[u] := blocked[u];
+    end;
+    credit_returns := 0;
     release_unblock := false;
     order_unblock := RULE_ORDER_UNBLOCK & replayed_left;
 
@@ -1115,6 +1373,15 @@ ruleset pick : sm_t; victim : way_t do
       end;
     end;
 
+    -- job and credit waits go to the hold queue, and so does an order wait behind one of its line
+    to_hold := false;
+    if to_replay then
+      to_hold := wait = WaitReadHold | wait = WaitEvictJob | wait = WaitCredit | wait = WaitSm |
+                 (wait = WaitOrder & hold_line_waits(old_t3.line));
+    end;
+    old_hold_queue := hold_queue;
+    old_hold_count := hold_count;
+
     -- T0 is loaded only while empty or accepted by T1, replays ahead of new requests
     if old_t0.op = OpNone | t0_moves then
       clear_op(t0);
@@ -1138,10 +1405,21 @@ ruleset pick : sm_t; victim : way_t do
         if is_request(t3) then
           inflight := inflight + 1;
         end;
-        if to_replay then
+        if to_replay & !to_hold then
           inflight := inflight + 1;
         end;
-        if REPLAYS - replay_count >= inflight then
+        if REPLAYS - replay_count >= inflight & hold_count > 0 & hold_ready[0] then
+          t0 := hold_queue[0];
+          for r : hold_t do
+            if r + 1 < hold_count then
+              hold_queue[r] := hold_queue[r + 1];
+              hold_ready[r] := hold_ready[r + 1];
+            end;
+          end;
+          hold_count := hold_count - 1;
+          clear_op(hold_queue[hold_count]);
+          hold_ready[hold_count] := false;
+        elsif REPLAYS - replay_count >= inflight then
           picked := false;
           if eligible(pick) then
             s := pick;
@@ -1158,9 +1436,6 @@ ruleset pick : sm_t; victim : way_t do
             t0 := heads[s];
             t0.seq := next_seq;
             next_seq := next_seq + 1;
-            if heads[s].kind = KindStore then
-              credits := credits - 1;
-            end;
             clear_op(heads[s]);
           end;
         end;
@@ -1171,9 +1446,12 @@ ruleset pick : sm_t; victim : way_t do
     replay_waiting := exists r : replay_t do
                         r < old_replay_count & old_replay[r].wait = WaitMshr
                       end;
-    evict_waiting := exists r : replay_t do
-                       r < old_replay_count & old_replay[r].wait = WaitEvictJob
-                     end;
+    evict_waiting := (exists r : replay_t do
+                        r < old_replay_count & old_replay[r].wait = WaitEvictJob
+                      end) |
+                     (exists r : hold_t do
+                        r < old_hold_count & old_hold_queue[r].wait = WaitEvictJob
+                      end);
     if window > 0 then
       window := window - 1;
     end;
@@ -1185,13 +1463,43 @@ ruleset pick : sm_t; victim : way_t do
         end;
       end;
     end;
-    if to_replay then
+    if to_replay & !to_hold then
       assert replay_count < REPLAYS "replay queue overflow";
       replay[replay_count] := old_t3;
       replay[replay_count].from_replay := true;
+      replay[replay_count].from_hold := false;
       replay[replay_count].wait := wait;
       replay_ready[replay_count] := window > 0 | unblock;
       replay_count := replay_count + 1;
+    end;
+
+    -- hold queue write, with no window after a release, because each release comes on the
+    -- edge on which a T3 decision that missed it is written
+    if hold_release then
+      for r : hold_t do
+        if r < hold_count then
+          hold_ready[r] := true;
+        end;
+      end;
+    end;
+    if to_hold then
+      assert hold_count < HOLDS "hold queue overflow";
+      hold_queue[hold_count] := old_t3;
+      hold_queue[hold_count].from_replay := true;
+      hold_queue[hold_count].from_hold := true;
+      hold_queue[hold_count].wait := wait;
+      hold_ready[hold_count] := hold_release |
+                                (wait = WaitOrder & forall r : hold_t do r < hold_count -> hold_ready[r] end);
+      hold_count := hold_count + 1;
+    end;
+
+    -- an SM takes nothing from its port while it has a waiter
+    if old_t3.op = OpRequest then
+      if to_hold & !old_t3.from_hold then
+        waiters[old_t3.sm] := waiters[old_t3.sm] + 1;
+      elsif !to_hold & old_t3.from_hold then
+        waiters[old_t3.sm] := waiters[old_t3.sm] - 1;
+      end;
     end;
   end;
 end;
@@ -1239,11 +1547,51 @@ invariant "live job of a resident line sets inv pending"
     arch[v].valid & !arch[v].busy & line_has_job(arch[v].line) -> arch[v].inv_pending
   end;
 
-liveness "every request answered"
+invariant "waiting store holds no credit"
+  (forall r : replay_t do
+     r < replay_count -> !has_credit[replay[r].sm][replay[r].index]
+   end) &
+  (forall r : hold_t do
+     r < hold_count -> !has_credit[hold_queue[r].sm][hold_queue[r].index]
+   end);
+
+invariant "credit held only by a held store or an appended target"
   forall s : sm_t do
-    issued[s] = REQUESTS & forall i : index_t do answered[s][i] end
+    forall i : index_t do
+      has_credit[s][i] ->
+        ((exists h : held_t do
+            held[h].valid & !held[h].read & held[h].sm = s & held[h].index = i
+          end) |
+         (mshr_state != MshrFree & !performed[s][i] &
+          exists t : target_t do
+            t < mshr_count & mshr_targets[t].sm = s & mshr_targets[t].index = i
+          end))
+    end
   end;
 
-liveness "slice drains"
-  mshr_state = MshrFree & forall j : job_t do !jobs[j].valid end &
-  forall h : held_t do !held[h].valid end;
+invariant "held store has its credit"
+  forall h : held_t do
+    held[h].valid & !held[h].read -> has_credit[held[h].sm][held[h].index]
+  end;
+
+invariant "credits are conserved"
+  credits + credit_returns + credits_held() = ISSUE_CREDITS;
+
+liveness "every request answered and the slice drained"
+  (exists b : sm_t do stuck[b] end) |
+  ((forall s : sm_t do
+      issued[s] = REQUESTS & forall i : index_t do answered[s][i] end
+    end) &
+   mshr_state = MshrFree & (forall j : job_t do !jobs[j].valid end) &
+   (forall h : held_t do !held[h].valid end));
+
+liveness "progress while an SM stays blocked"
+  forall b : sm_t do
+    stuck[b] ->
+      (mshr_needs_sm(b) |
+       forall s : sm_t do
+         forall i : index_t do
+           i < issued[s] -> (answered[s][i] | needs_sm(b, s, i) | behind_sm(b, s, i))
+         end
+       end)
+  end;

@@ -9,7 +9,7 @@ tracking and back-invalidation design as built added R22 to R27. R28 was
 found by a top-level test that hung. A code review of release 1.0 added R29 and
 R30. R31 was found in release 1.0.1 by a test at the ports, and a review of
 its fix, the issue credit taken at T3 with a wait for a throttled SM, added
-R32 to R37. Every case below held for the plan or the design in which it was found. The last column names the test or run that
+R32 to R38. Every case below held for the plan or the design in which it was found. The last column names the test or run that
 covers it. A case whose fix is not complete keeps its failing test in the
 suite, listed as a known issue.
 
@@ -308,7 +308,8 @@ suite, listed as a known issue.
        one that finds no credit waits there too (``WaitCredit``).
      - ``throttled_sm_store_budget``, ``throttled_sm_store_credit``,
        ``throttled_sm_store_mix``, the tag pipeline and back-invalidation
-       unit testbenches
+       unit testbenches, the pipeline model (``pipeline``,
+       ``pipeline-stuck``)
    * - R32
      - Stores that miss on resident lines shared with an SM, or that are
        appended to misses whose read targets the fill-done pass delivers
@@ -366,6 +367,18 @@ suite, listed as a known issue.
        the waiting requests that hold their own port.
      - ``throttled_sm_store_budget`` (the storing SM waits while the owner of
        the other line is served)
+   * - R38
+     - The L1s of two SMs delay their acknowledges and hold their link
+       credits. Stores of other SMs to lines that these SMs track are sent
+       their invalidations while link credits are left, so the SMs never
+       count as throttled, and the stores hold every issue credit until the
+       acknowledges come. Stores of every other SM that need a credit wait.
+     - Performance
+     - None. The throttled state counts invalidations still to be sent, not
+       those waiting for an acknowledge, and the interface specification
+       gives no time for an acknowledge. One slow SM can hold at most its
+       ``Cfg.LinkCredits`` credits this way, with the slip of R33.
+     - None (listed in the known issues)
 
 SM L1
 -----

@@ -299,11 +299,12 @@ invalidations, which the model does anyway, and changes no decision before
 that store reaches T3. In ``pipeline-stuck`` the blocked SM never recovers
 and the liveness check is replaced by the progress check below.
 
-The model follows the microarchitecture as it now stands, except for the
-issue credits. It takes them at T3 only when a job or a target needs one, and
-it has the blocked state and the two new wait reasons. The microarchitecture
-and the RTL still take the credit when a store leaves its SM's port queue.
-A miss chooses its victim on every pass through T2.
+The model takes the issue credits at T3 only when a job or a target needs
+one, as the microarchitecture does, and it has the blocked state and the two
+wait reasons ``WaitCredit`` and ``WaitSm``. Its blocked state is set and
+cleared by the environment, where the RTL derives it from the tokens, the link
+credits and the invalidations of credit-holding jobs still to be sent. A miss
+chooses its victim on every pass through T2.
 
 .. list-table::
    :header-rows: 1
@@ -730,9 +731,9 @@ read is delivered untracked while the job lookup finds a live job of its
 line, and every replay carries its reason. T1 has no register, and the order
 compares are placed as in the RTL (Replay queue). With them the model finds
 no counterexample, and it needs no compare that the microarchitecture does
-not state. Like the RTL, it has a shared queue and a hold queue. Its issue
-credits, blocked state, ``WaitCredit`` and ``WaitSm`` are ahead of the RTL,
-which takes the credit at the port.
+not state. Like the RTL, it has a shared queue and a hold queue, and it takes
+the issue credit at T3. The RTL also wakes the hold queue when a job dies,
+which the model leaves out.
 
 SM L1 pipeline model
 --------------------

@@ -376,8 +376,9 @@ suite, listed as a known issue.
      - Performance
      - None. The throttled state counts invalidations still to be sent, not
        those waiting for an acknowledge, and the interface specification
-       gives no time for an acknowledge. One slow SM can hold at most its
-       ``Cfg.LinkCredits`` credits this way, with the slip of R33.
+       gives no time for an acknowledge. One slow SM holds a credit for each
+       of its ``Cfg.LinkCredits`` invalidations sent, and more when other
+       stores join those jobs.
      - None (listed in the known issues)
 
 SM L1

@@ -513,7 +513,11 @@ Memory side
 The write-back buffer has ``Cfg.WbLines`` entries banked by sector. An entry is
 freed after its last W beat. The write tracker keeps the line address of every
 write from T3 until its B response, and writes use AWID equal to the tracker
-index. Writes for one line are issued one at a time in order.
+index. Writes for one line are issued one at a time in order. The W channel
+is fed by a two-entry queue whose head is a register, so ``axi_wdata_o``,
+``axi_wstrb_o`` and ``axi_wlast_o`` are driven from flops. A pop loads the
+head from the second entry, or from the incoming beat when the second entry is
+empty, and the handshake is that of a plain two-entry FIFO.
 
 Signals between units
 ---------------------

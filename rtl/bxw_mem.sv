@@ -454,23 +454,44 @@ module bxw_mem
     end
   end
 
-  // verilator lint_off PINCONNECTEMPTY
-  bxw_fifo #(
-      .T    (write_beat_t),
-      .Depth(SliceDepth)
-  ) u_w_slice (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (w_push),
-      .data_i       (w_next),
-      .full_o       (w_full),
-      .pop_i        (axi_wvalid_o && axi_wready_i),
-      .data_o       (w_head),
-      .empty_o      (w_empty),
-      .count_o      (),
-      .almost_full_o()
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  // two-entry w queue whose head is a register, so the w pins leave flops. a pop refills the
+  // head from the second entry, or from the incoming beat when the second entry is empty
+  write_beat_t w_tail_q;
+  logic w_head_valid_q;
+  logic w_tail_valid_q;
+  logic w_pop;
+  logic w_head_load;
+
+  assign w_pop = axi_wvalid_o && axi_wready_i;
+  assign w_head_load = !w_head_valid_q || w_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_head_valid_q <= 1'b0;
+      w_tail_valid_q <= 1'b0;
+    end else if (w_head_load) begin
+      w_head_valid_q <= w_tail_valid_q || w_push;
+      w_tail_valid_q <= w_tail_valid_q && w_push;
+    end else begin
+      w_tail_valid_q <= w_tail_valid_q || w_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_head_load) begin
+      if (w_tail_valid_q) begin
+        w_head <= w_tail_q;
+      end else if (w_push) begin
+        w_head <= w_next;
+      end
+    end
+    if (w_push && (w_tail_valid_q || !w_head_load)) begin
+      w_tail_q <= w_next;
+    end
+  end
+
+  assign w_full  = w_head_valid_q && w_tail_valid_q;
+  assign w_empty = !w_head_valid_q;
 
   assign axi_wvalid_o = !w_empty;
   assign axi_wdata_o  = w_head.data;
@@ -675,6 +696,17 @@ module bxw_mem
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_wvalid_o |-> shadow_count_q != '0 &&
       axi_wlast_o == (w_beat_q == shadow_len_q[shadow_read_q]));
+  // w queue
+  a_w_no_push_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> !w_full);
+  a_w_tail_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_tail_valid_q |-> w_head_valid_q);
+  a_w_refill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_pop && w_tail_valid_q |=> axi_wvalid_o && w_head == $past(w_tail_q));
+  a_w_fill_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_head_load && !w_tail_valid_q && w_push |=> axi_wvalid_o && w_head == $past(w_next));
   a_shadow_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(shadow_count_q) <= OrderDepth + SliceDepth);

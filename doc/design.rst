@@ -519,6 +519,12 @@ is fed by a two-entry queue whose head is a register, so ``axi_wdata_o``,
 head from the second entry, or from the incoming beat when the second entry is
 empty, and the handshake is that of a plain two-entry FIFO.
 
+The register file registers ``PRDATA`` and ``PSLVERR`` at the end of the setup
+phase from the address that the master holds into the access phase, so no APB
+output depends on an input in the same cycle. A ``COUNTER_LO`` read arms the
+snapshot in its setup phase, and the snapshot is taken at the end of the access
+phase, when the carry pending at the setup phase has reached the high half.
+
 Signals between units
 ---------------------
 

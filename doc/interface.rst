@@ -764,6 +764,9 @@ are 32 bits wide and word aligned. ``PADDR[1:0]``, ``PSTRB`` and ``PPROT`` are
 ignored, so every write writes the whole word. An access to an offset that is
 not listed completes with ``PSLVERR``, reads 0 and changes nothing. Writes to
 read-only registers are ignored without an error, and unused bits read as 0.
+A read returns the register as it was at the end of the setup phase, or at the
+end of the wait state when the access phase begins in the first cycle after
+reset.
 
 =========  ====================  ======  =======  ==================================
 Offset     Name                  Access  Reset    Fields

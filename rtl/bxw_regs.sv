@@ -69,6 +69,8 @@ module bxw_regs
   logic  access;
   logic  write;
   logic  read;
+  logic  capture;
+  logic  capture_read;
   word_t index;
   logic  ready_q;
 
@@ -76,6 +78,10 @@ module bxw_regs
   assign write  = access && apb_pwrite_i;
   assign read   = access && !apb_pwrite_i;
   assign index  = word(apb_paddr_i);
+
+  // the read data and the error are registered in the cycle before the access phase completes
+  assign capture = apb_psel_i && !access;
+  assign capture_read = capture && !apb_pwrite_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,12 +269,13 @@ module bxw_regs
   assign counter_clear   = write && index == word(RegCtrl) && apb_pwdata_i[0];
 
   for (genvar i = 0; i < Counters; i++) begin : g_counter
-    assign low_read[i] = read && in_counters && !counter_high && counter_index == 3'(i);
+    assign low_read[i] = capture_read && in_counters && !counter_high && counter_index == 3'(i);
     assign low_sum[i]  = {1'b0, low_q[i]} + (HalfWidth + 1)'(step_q[i]);
 
-    // the carry out of the low half is registered, so the high half lags one cycle. a COUNTER_LO
-    // read arms the snapshot, which is taken from the high half on the next edge, once the carry
-    // pending at the read has been added; no access phase can fall on that edge
+    // the carry out of the low half is registered, so the high half lags one cycle. the low half
+    // of a COUNTER_LO read is registered at the end of its setup phase, which arms the snapshot.
+    // the snapshot is taken from the high half at the end of the access phase, once the carry
+    // pending at the setup phase has been added, so no setup phase can fall on that edge
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         step_q[i] <= '0;
@@ -338,8 +345,22 @@ module bxw_regs
     end
   end
 
-  assign apb_prdata_o  = read && mapped ? read_data : '0;
-  assign apb_pslverr_o = access && !mapped;
+  // registered read response
+  logic [31:0] prdata_q;
+  logic pslverr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      prdata_q  <= capture_read && mapped ? read_data : '0;
+      pslverr_q <= capture && !mapped;
+    end
+  end
+
+  assign apb_prdata_o  = prdata_q;
+  assign apb_pslverr_o = pslverr_q;
 
 `ifndef SYNTHESIS
   // apb4 protocol seen at the slave
@@ -360,9 +381,23 @@ module bxw_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 apb_pready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pslverr_o |-> access);
 
-  // no access phase falls on the edge that takes a snapshot
+  // no read data between transfers or in a write
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read && in_counters && !counter_high |=> !access);
+      apb_prdata_o != '0 |-> apb_psel_i && !apb_pwrite_i);
+
+  // the registered response matches the address of the access phase
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> apb_pslverr_o == !mapped);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read && mapped && $stable(read_data) |-> apb_prdata_o == read_data);
+
+  // a setup phase completes in the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture |=> access);
+
+  // no COUNTER_HI read is registered on the edge that takes its snapshot
+  for (genvar i = 0; i < Counters; i++) begin : g_snapshot_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        capture_q[i] |-> !(capture_read && in_counters && counter_high && counter_index == 3'(i)));
+  end
 
   // at most one invalidation per sm and cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) events_i.back_inv <= StepWidth'(Cfg.NumSm));

@@ -138,8 +138,9 @@ has left the pool entry free, so ``bxw_ingress`` hands its release on to the
 next ``WaitPool`` entry. The in-flight FIFO records which operations were
 released for the pool. An entry of the hold queue waits in the same way for a
 wake, which is ``hold_release`` (``bxw_binv`` releases a read slot or frees an
-eviction job), ``sm_unblock`` (an SM is no longer blocked) or a credit return
-while the issue credit count is zero. A wake releases every waiting entry of
+eviction job), ``sm_unblock`` (an SM is no longer blocked) or a job that dies
+(``job_done``, ORed with ``sm_unblock`` in the top), or a credit return while
+the issue credit count is zero. A wake releases every waiting entry of
 the hold queue, and each entry decides again at T3. A ``WaitOrder`` entry is
 written to the hold queue already released when no entry ahead of it waits,
 because the queue order alone keeps it behind the older entries of its line,
@@ -746,10 +747,16 @@ when its slot is released. The assertion ``held_write_has_credit`` checks
 that every held store or atomic has its credit, and ``store_job_has_credit``
 that every store job was created with one.
 
-``bxw_binv`` reports an SM as blocked (``sm_blocked``, registered) while its
-invalidations still to send, those of the registered job command included,
-are at least as many as its tokens left in the window or as its link
-credits, so a further invalidation for it could not leave now. The job
+``bxw_binv`` reports an SM as blocked (``sm_blocked``, registered) while the
+invalidations still to send to it by jobs that hold an issue credit, those of
+the registered job command included, are at least one and at least as many
+as its tokens left in the window or as its link credits. A job holds a credit
+from a create or merge by a store or atomic that is held on it. Eviction jobs
+are not counted, because at every window boundary they can spend the tokens
+before a waiting store is tried again, and a store counted against them could
+then wait for as long as misses keep evicting lines of the SM. One store job
+can therefore always be created for an SM with no token left, and it takes
+its turn among the eviction jobs in the round-robin choice of invalidations. The job
 status of T3 also reports whether the job still has an invalidation to send
 to a blocked SM. A store or atomic that needs a credit is replayed
 (``WaitSm``) and takes none while another sharer of its line is blocked, or
@@ -762,11 +769,11 @@ The flag is registered, and the job command of T3 reaches the count one
 cycle later, so the operation of the next cycle does not see it. A store job
 can therefore name an SM one invalidation beyond what the SM can take, and
 one more store can merge into that job in the next cycle. At most two credits
-per blocked SM are held this way at any time, because the SM is blocked
-again until that invalidation has left. They are returned once the SM has a
-token and a link credit again. Store targets and eviction jobs are not held
-back, and an eviction job can take the last token ahead of a store job that
-passed.
+per blocked SM are held this way at any time, besides the one store job that
+an SM without tokens always admits, because the SM is blocked again until
+that invalidation has left. They are returned once the SM has a token and a
+link credit again. Store targets and eviction jobs are not held back, and an
+eviction job can take the last token ahead of a store job that passed.
 
 The tag pipeline issues at most one job command (``job_cmd_t``) per operation
 at T3:
@@ -949,8 +956,9 @@ Additional signals
        four jobs are free, or no eviction job is offered.
    * - binv to tagpipe
      - ``sm_blocked`` (one bit per SM), and ``blocked`` in ``job_status``
-     - Registered. The SM's invalidations still to send are at least as many
-       as its tokens left or its link credits. ``blocked`` tells that the
+     - Registered. The SM's invalidations still to send by jobs that hold an
+       issue credit are at least one and at least as many as its tokens left
+       or its link credits. ``blocked`` tells that the
        looked-up job still has an invalidation to send to such an SM.
    * - mshr to tagpipe
      - ``tracker_cam_hit``

@@ -330,7 +330,8 @@ suite, listed as a known issue.
      - Performance
      - The flag counts the job command registered in the invalidation unit,
        which leaves one job past the last token and one store joining it for
-       each throttled SM. The bound of the interface specification is stated
+       each throttled SM, besides the one store job that an SM without tokens
+       admits (R35). The bound of the interface specification is stated
        for one throttled SM. Several throttled SMs are not bounded.
      - ``throttled_sm_store_budget`` (one throttled SM), the
        back-invalidation unit testbench

@@ -142,7 +142,8 @@ GATE_JOBS ?= 3
 gate-synth:
 	$(call need,SYNTH_RUN,tools/tools.mk)
 	@mkdir -p $(GATE_BUILD)
-	$(SYNTH_RUN) --threads $(GATE_JOBS) rtl/bxw_small.f $(SDC) $(GATE_BUILD)/synth
+	@# the gate-level checks are functional; make synth and make pnr judge the timing
+	$(SYNTH_RUN) --netlist-only --threads $(GATE_JOBS) rtl/bxw_small.f $(SDC) $(GATE_BUILD)/synth
 	sed 's/^module bxw_top(/module bxw_top_gates(/' $(GATE_BUILD)/synth/bxw_top.v > $(GATE_NETLIST)
 	@grep -q '^module bxw_top_gates(' $(GATE_NETLIST) || { echo "gate-synth: netlist module not renamed"; exit 1; }
 

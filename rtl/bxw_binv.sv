@@ -60,8 +60,10 @@ module bxw_binv
     output logic                      credit_return_o,
     output logic                      unblock_o,
 
-    // sms that could not take one more invalidation now
-    output logic [Cfg.NumSm-1:0] sm_blocked_o,
+    // sms that can take one, or two, more invalidations of stores
+    output logic [Cfg.NumSm-1:0] sm_admit_o,
+    output logic [Cfg.NumSm-1:0] sm_admit2_o,
+    input  logic [Cfg.NumSm-1:0] refused_i,
     output logic                 sm_unblock_o,
 
     // sm links
@@ -188,7 +190,6 @@ module bxw_binv
   logic     [          NumSm-1:0] queued;
   logic     [          NumSm-1:0] sm_blocked;
   logic     [          NumSm-1:0] blocked_last_q;
-  logic     [           Jobs-1:0] job_blocked;
   logic     [      SlotWidth-1:0] held_slot_offer;
   logic                           held_slot_ok;
 
@@ -279,20 +280,10 @@ module bxw_binv
     job_created = create && job_status_index_i == JobIdWidth'(command_index);
     victim_created = create && victim_status_index_i == JobIdWidth'(command_index);
     job_status_o.live = 32'(job_status_index_i) < Jobs && (live[job_index] || job_created);
-    job_status_o.blocked = job_status_o.live && job_blocked[job_index];
     job_status_o.line = line_q[job_index];
     victim_status_o.live = 32'(victim_status_index_i) < Jobs &&
         (live[victim_index] || victim_created);
-    victim_status_o.blocked = victim_status_o.live && job_blocked[victim_index];
     victim_status_o.line = line_q[victim_index];
-  end
-
-  // jobs with an invalidation still to send to a blocked sm, the registered command's included
-  always_comb begin
-    for (int unsigned job = 0; job < Jobs; job++) begin
-      job_blocked[job] = ((send_q[job] | (command_valid_q && command_index == JobIndexWidth'(job) ?
-                                          command_sms : '0)) & sm_blocked) != '0;
-    end
   end
 
   // Only invalidations of jobs that hold an issue credit count against an sm. Eviction jobs hold
@@ -560,7 +551,8 @@ module bxw_binv
   assign job_done_valid_o = free_valid;
   assign job_done_index_o = JobIdWidth'(free_index);
   assign unblock_o        = read_released || evict_retired_q;
-  assign sm_blocked_o     = sm_blocked;
+  assign sm_admit_o       = ~sm_blocked;
+  assign sm_admit2_o      = ~sm_blocked;
   assign sm_unblock_o     = (blocked_last_q & ~sm_blocked) != '0;
   assign low_budget_o     = low_budget_q;
 

@@ -274,15 +274,16 @@ package bxw_pkg;
   } op_type_e;
 
   // what a replayed op waits for
-  typedef enum logic [2:0] {
-    WaitMshr     = 3'd0,
-    WaitReadHold = 3'd1,
-    WaitEvictJob = 3'd2,
-    WaitOrder    = 3'd3,
-    WaitVictim   = 3'd4,
-    WaitPool     = 3'd5,
-    WaitSm       = 3'd6,
-    WaitCredit   = 3'd7
+  typedef enum logic [3:0] {
+    WaitMshr     = 4'd0,
+    WaitReadHold = 4'd1,
+    WaitEvictJob = 4'd2,
+    WaitOrder    = 4'd3,
+    WaitVictim   = 4'd4,
+    WaitPool     = 4'd5,
+    WaitSm       = 4'd6,
+    WaitCredit   = 4'd7,
+    WaitFill     = 4'd8
   } replay_wait_e;
 
   typedef struct packed {
@@ -292,7 +293,6 @@ package bxw_pkg;
     logic [LineAddrWidth-1:0]  line;
     logic [MaxSetIdWidth-1:0]  set;
     logic [SeqWidth-1:0]       seq;
-    logic                      credit;
     logic                      fill_waited;
     logic                      fill_failed;
     logic                      fill_live;
@@ -323,10 +323,9 @@ package bxw_pkg;
     logic [SmIdWidth-1:0]      sm;
     logic [ReqTagWidth-1:0]    tag;
     logic [SectorIdxWidth-1:0] sector;
-    logic                      credit;
     logic                      system;
     logic                      hint;
-    logic [9:0]                spare;
+    logic [10:0]               spare;
   } fill_target_t;
 
   localparam int unsigned FillTargetWidth = $bits(fill_target_t);
@@ -360,7 +359,6 @@ package bxw_pkg;
     logic [SectorBytes-1:0]    mask;
     amo_op_e                   amo_op;
     amo_size_e                 amo_size;
-    logic                      credit;
     logic [MaxPoolIdWidth-1:0] pool;
   } target_t;
 
@@ -391,10 +389,14 @@ package bxw_pkg;
     logic [SectorBits-1:0]     data;
   } mshr_append_t;
 
+  // read targets of a live entry, for stores that must not queue behind a tracked read
   typedef struct packed {
     logic                     valid;
     logic                     closed;
     logic                     full;
+    logic                     read_any;
+    logic                     read_many;
+    logic [SmIdWidth-1:0]     read_sm;
     logic [LineAddrWidth-1:0] line;
   } mshr_status_t;
 
@@ -418,6 +420,7 @@ package bxw_pkg;
     logic [LineAddrWidth-1:0]  line;
     logic [MaxSetIdWidth-1:0]  set;
     logic                      store;
+    logic                      counted;
     logic [MaxSm-1:0]          sms;
     logic                      hold;
     logic                      hold_read;
@@ -426,7 +429,6 @@ package bxw_pkg;
 
   typedef struct packed {
     logic                     live;
-    logic                     blocked;
     logic [LineAddrWidth-1:0] line;
   } job_status_t;
 

@@ -572,10 +572,6 @@ module bxw_ingress
   credit_taken_from_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take_i |-> credit_count_q != '0)
   else $error("bxw_ingress: issue credit taken with none left");
-
-  requests_issued_without_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o |-> !issue_op_o.credit)
-  else $error("bxw_ingress: request issued holding an issue credit");
 `endif
 
 endmodule

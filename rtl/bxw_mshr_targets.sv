@@ -456,7 +456,6 @@ module bxw_mshr_targets
       descriptor.sm                                   = record[j].target.sm;
       descriptor.tag                                  = record[j].target.tag;
       descriptor.sector                               = record[j].target.sector;
-      descriptor.credit                               = record[j].target.credit;
       descriptor.system                               = record[j].target.scope == ScopeSystem;
       descriptors[j*FillTargetWidth+:FillTargetWidth] = descriptor;
       if (served[j]) begin
@@ -565,7 +564,6 @@ module bxw_mshr_targets
     target_op.req       = target_req;
     target_op.line      = s2_line_q;
     target_op.set       = set_hash(Cfg, s2_line_q);
-    target_op.credit    = s2_record_q.target.credit;
     target_op.mshr      = MaxMshrIdWidth'(s2_index_q);
     target_op.last      = s2_last_q;
   end

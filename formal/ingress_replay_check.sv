@@ -32,7 +32,8 @@ module ingress_replay_check
   logic evict_waiting;
 
   bxw_ingress_replay #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .FillWakes(1'b1)
   ) u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -70,13 +71,28 @@ module ingress_replay_check
   logic [Ids-1:0] released_q;
   logic [LineBits-1:0] line_q[Ids];
   logic [ReqTagWidth-1:0] tag_q[Ids];
+  logic [Ids-1:0] fill_wait_q;
+  logic [Ids-1:0] held_ids;
+  logic fill_wake;
   logic [$clog2(UnblockWindow + 1)-1:0] window_q;
   logic push_released;
   logic [LineBits-1:0] expected_line;
   logic [ReqTagWidth-1:0] expected_tag;
   logic expected_released;
 
-  assign push_released = unblock_i || window_q != '0;
+  // ids still in the queue, and a fill end that one of them waits for
+  always_comb begin
+    fill_wake = 1'b0;
+    for (int unsigned id = 0; id < Ids; id++) begin
+      held_ids[id] = 32'(IdWidth'(IdWidth'(id) - pop_id_q)) < 32'(held_q);
+      if (held_ids[id] && fill_wait_q[id] && fill_end_i &&
+          fill_end_line_i == LineAddrWidth'(line_q[id])) begin
+        fill_wake = 1'b1;
+      end
+    end
+  end
+
+  assign push_released = unblock_i || fill_wake || window_q != '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -93,7 +109,7 @@ module ingress_replay_check
       for (int unsigned id = 0; id < Ids; id++) begin
         if (push_i && push_id_q == IdWidth'(id)) begin
           released_q[id] <= push_released;
-        end else if (unblock_i) begin
+        end else if (unblock_i || fill_wake) begin
           released_q[id] <= 1'b1;
         end
       end
@@ -102,8 +118,9 @@ module ingress_replay_check
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      line_q[push_id_q] <= push_op_i.line[LineBits-1:0];
-      tag_q[push_id_q]  <= push_op_i.req.tag;
+      line_q[push_id_q]      <= push_op_i.line[LineBits-1:0];
+      tag_q[push_id_q]       <= push_op_i.req.tag;
+      fill_wait_q[push_id_q] <= push_op_i.replay_wait == WaitFill;
     end
   end
 
@@ -136,8 +153,14 @@ module ingress_replay_check
   a_fill_error_alone :
   assume property (@(posedge clk_i) disable iff (!rst_ni) !(push_i && fill_error_i));
 
-  // the sequence number labels the push; the line is carried, never interpreted,
-  // so two bits of it keep the model small
+  // an op that waits for a fill is sent back before the fill-done pass of its line reaches T3
+  a_fill_wait_before_end :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !(push_i && fill_end_i && push_op_i.replay_wait == WaitFill &&
+        push_op_i.line == fill_end_line_i));
+
+  // the sequence number labels the push; two bits of the line keep the model small
+  // and still tell the line of a fill end from the others
   a_push_label :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       push_op_i.seq == SeqWidth'(push_id_q) && push_op_i.line >> LineBits == '0);
@@ -153,7 +176,7 @@ module ingress_replay_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) count == held_q);
 
   // the head is offered exactly when it was pushed within four cycles after an
-  // unblock or has seen one since
+  // unblock or has seen an unblock, or the end of a fill that an entry waited for, since
   a_head_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_valid == (held_q != '0 && expected_released));

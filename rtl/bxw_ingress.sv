@@ -62,6 +62,7 @@ module bxw_ingress
   localparam int unsigned CreditSumWidth = CreditWidth > CreditReturnWidth ? CreditWidth + 1 : CreditReturnWidth + 1;
   localparam int unsigned ReqWidth = $bits(req_t);
 
+  // from_hold is read by the waiter checks only
   typedef struct packed {
     logic                    from_hold;
     logic                    pool_wake;
@@ -90,10 +91,7 @@ module bxw_ingress
   logic                        pool_return;
   logic                        hold_wait;
   logic [       HoldDepth-1:0] hold_line_match;
-  logic                        hold_owner;
-  logic [       Cfg.NumSm-1:0] sm_held_q;
   logic [       Cfg.NumSm-1:0] sm_full_q;
-  logic [       Cfg.NumSm-1:0] sm_blocked;
   logic [       Cfg.NumSm-1:0] sm_pop;
   logic                        hold_head_valid;
   op_t                         hold_head_op;
@@ -174,7 +172,7 @@ module bxw_ingress
         .req_valid_i         (member_valid),
         .req_ready_o         (member_ready),
         .req_i               (member_req),
-        .sm_held_i           (sm_blocked[FirstSm+:Members]),
+        .sm_full_i           (sm_full_q[FirstSm+:Members]),
         .pop_o               (sm_pop[FirstSm+:Members]),
         .replay_entry_valid_i(shared_valid),
         .replay_entry_line_i (shared_line),
@@ -199,53 +197,34 @@ module bxw_ingress
   // verilator lint_on UNUSEDSIGNAL
 
   // replay queues
-  // A request that waits for a job, a read slot, an eviction job, an issue credit or a blocked
-  // sm, or for an older request of such a line, goes to the hold queue. Only a released read slot
-  // or eviction job, a returned credit or an sm that is no longer blocked opens it.
-  // The port of an sm is held back from the push until each of its waiting requests has left T3
-  // without coming back to the hold queue. An sm also takes no request from its port while
-  // SmLiveOps of its requests are live, so its waiters always fit in its share of the hold queue.
+  // A request that waits for a job, a read slot, an eviction job, an issue credit, a blocked sm or
+  // a fill, or for an older request of such a line, goes to the hold queue. Only a released read
+  // slot or eviction job, a returned credit, an sm that is no longer blocked or the end of a fill
+  // that an entry waits for opens it. Waiting requests stay live, and an sm takes no request from
+  // its port while SmLiveOps of its requests are live, so its waiters always fit in its share of
+  // the hold queue.
   for (genvar e = 0; e < HoldDepth; e++) begin : gen_hold_match
     assign hold_line_match[e] = hold_valid[e] && hold_line[e] == replay_op_i.line;
   end
 
   assign hold_wait =
-      replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob, WaitSm, WaitCredit} ||
+      replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob, WaitSm, WaitCredit, WaitFill} ||
       (replay_op_i.replay_wait == WaitOrder && hold_line_match != '0);
-  assign hold_owner = retire_i && flight_head.from_hold;
   assign hold_push = replay_valid_i && hold_wait;
   assign shared_push = replay_valid_i && !hold_wait;
-  assign sm_blocked = sm_held_q | sm_full_q;
 
   // A store woken for a freed pool entry that is sent back for another reason has left the entry
   // free, so its wake goes to the next store that waits for the pool.
   assign pool_return = retire_i && flight_head.pool_wake && replay_valid_i &&
       replay_op_i.replay_wait != WaitPool;
 
-  // Waiting requests of each sm, in the hold queue or back in flight from it, and its live
-  // requests, taken from its port queue and not yet through T3 for the last time.
-  for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_sm_waiters
-    logic enter;
-    logic leave;
+  // Live requests of each sm, taken from its port queue and not yet through T3 for the last time.
+  for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_sm_live
     logic done;
-    logic [HoldCountWidth-1:0] waiters_q;
-    logic [HoldCountWidth-1:0] waiters_next;
     logic [LiveWidth-1:0] live_q;
     logic [LiveWidth-1:0] live_next;
 
-    assign enter = hold_push && !hold_owner &&
-        replay_op_i.req.sm[SmIndexWidth-1:0] == SmIndexWidth'(sm);
-    assign leave = hold_owner && !hold_push && flight_head.sm == SmIndexWidth'(sm);
     assign done = retire_i && !replay_valid_i && flight_head.sm == SmIndexWidth'(sm);
-
-    always_comb begin
-      waiters_next = waiters_q;
-      if (enter) begin
-        waiters_next = waiters_q + 1'b1;
-      end else if (leave) begin
-        waiters_next = waiters_q - 1'b1;
-      end
-    end
 
     always_comb begin
       live_next = live_q;
@@ -258,13 +237,9 @@ module bxw_ingress
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        waiters_q <= '0;
-        sm_held_q[sm] <= 1'b0;
         live_q <= '0;
         sm_full_q[sm] <= 1'b0;
       end else begin
-        waiters_q <= waiters_next;
-        sm_held_q[sm] <= waiters_next != '0;
         live_q <= live_next;
         sm_full_q[sm] <= 32'(live_next) >= SmLiveOps;
       end
@@ -330,7 +305,8 @@ module bxw_ingress
   bxw_ingress_replay #(
       .Cfg              (Cfg),
       .Depth            (HoldDepth),
-      .ReleaseOrderWaits(1'b1)
+      .ReleaseOrderWaits(1'b1),
+      .FillWakes        (1'b1)
   ) u_hold (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -521,22 +497,45 @@ module bxw_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_pop |-> new_issue_ok)
   else $error("bxw_ingress: hold entry left without a shared entry to come back to");
 
+  // Waiting requests of each sm, in the hold queue or back in flight from it. Every one of them
+  // is live, which is what bounds the hold queue.
+  logic hold_owner;
+
+  assign hold_owner = retire_i && flight_head.from_hold;
+
   for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_waiter_checks
+    logic enter;
+    logic leave;
+    logic [HoldCountWidth-1:0] waiters_q;
+
+    assign enter = hold_push && !hold_owner &&
+        replay_op_i.req.sm[SmIndexWidth-1:0] == SmIndexWidth'(sm);
+    assign leave = hold_owner && !hold_push && flight_head.sm == SmIndexWidth'(sm);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiters_q <= '0;
+      end else if (enter) begin
+        waiters_q <= waiters_q + 1'b1;
+      end else if (leave) begin
+        waiters_q <= waiters_q - 1'b1;
+      end
+    end
+
     waiters_never_wrap :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !(gen_sm_waiters[sm].leave && gen_sm_waiters[sm].waiters_q == '0) &&
-                     !(gen_sm_waiters[sm].enter && 32'(gen_sm_waiters[sm].waiters_q) == HoldDepth))
+                     !(leave && waiters_q == '0) && !(enter && 32'(waiters_q) == HoldDepth))
     else $error("bxw_ingress: waiting request count of sm %0d wrapped", sm);
 
     live_within_places :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     32'(gen_sm_waiters[sm].live_q) <= SmLiveOps &&
-                     !(gen_sm_waiters[sm].done && gen_sm_waiters[sm].live_q == '0))
+                     32'(gen_sm_live[sm].live_q) <= SmLiveOps &&
+                     !(gen_sm_live[sm].done && gen_sm_live[sm].live_q == '0))
     else $error("bxw_ingress: live request count of sm %0d out of range", sm);
 
     waiters_are_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     32'(gen_sm_waiters[sm].waiters_q) <= 32'(gen_sm_waiters[sm].live_q))
+                     32'(waiters_q) <= 32'(gen_sm_live[sm].live_q))
     else $error("bxw_ingress: sm %0d has more waiting than live requests", sm);
   end
 

@@ -18,8 +18,8 @@ module bxw_ingress_group
     output logic req_ready_o[Members],
     input  req_t req_i      [Members],
 
-    // sms that own a hold entry or have no live place left
-    input  logic [Members-1:0] sm_held_i,
+    // sms with every live place taken
+    input  logic [Members-1:0] sm_full_i,
     output logic [Members-1:0] pop_o,
 
     // shared replay queue lines for the hazard mask
@@ -102,13 +102,14 @@ module bxw_ingress_group
     assign head_present[m] = !empty;
 
     // Compare the head with the shared queue only, on a partial line address. A head of a line
-    // in the hold queue is issued and sent back for order at T3, which holds its own port.
+    // in the hold queue is issued and sent back for order at T3, where it waits in a live place
+    // of its sm.
     for (genvar e = 0; e < HazardEntries; e++) begin : gen_hazard
       assign line_match[e] = replay_entry_valid_i[e] &&
           (head[m].addr[LineOffsetWidth+:HazardLineBits] ==
            replay_entry_line_i[e][HazardLineBits-1:0]);
     end
-    assign hazard[m] = (line_match != '0) || sm_held_i[m];
+    assign hazard[m] = (line_match != '0) || sm_full_i[m];
 
     // head age
     always_ff @(posedge clk_i or negedge rst_ni) begin

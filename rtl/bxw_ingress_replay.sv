@@ -6,6 +6,7 @@ module bxw_ingress_replay
     parameter int unsigned UnblockWindow = 4,
     parameter bit ReleaseOrderWaits = 1'b0,
     parameter bit CountPoolWakes = 1'b0,
+    parameter bit FillWakes = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input logic clk_i,
@@ -56,6 +57,9 @@ module bxw_ingress_replay
   logic                    waiting_q;
   logic                    evict_waiting_q;
   logic [ WindowWidth-1:0] window_q;
+  logic [       Depth-1:0] fill_waiting;
+  logic                    fill_wake;
+  logic                    wake;
   logic                    order_released;
   logic                    release_on_push;
   logic [       Depth-1:0] pool_waiting;
@@ -75,6 +79,16 @@ module bxw_ingress_replay
     return pointer + 1'b1;
   endfunction
 
+  // The end of a fill wakes the queue when an entry waits for that fill. A WaitFill entry is
+  // written before the fill-done pass of its line leaves T3, so this wake needs no window.
+  for (genvar e = 0; e < Depth; e++) begin : gen_fill_waiting
+    assign fill_waiting[e] = FillWakes && valid_q[e] && storage[e].replay_wait == WaitFill &&
+        storage[e].line == fill_end_line_i;
+  end
+
+  assign fill_wake = fill_end_i && fill_waiting != '0;
+  assign wake = unblock_i || fill_wake;
+
   // recent unblock window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,7 +105,10 @@ module bxw_ingress_replay
   // later pulse is due once they have left.
   assign order_released = ReleaseOrderWaits && push_op_i.replay_wait == WaitOrder &&
                           (valid_q & ~released_q) == '0;
-  assign release_on_push = unblock_i || (window_q != '0) || order_released;
+
+  // A WaitFill entry written within the window is released like any other, at the cost of one
+  // more pass. Written waiting, it would hold the released entries behind it at the head.
+  assign release_on_push = wake || (window_q != '0) || order_released;
 
   // Entries that wait for a store-data pool entry are released only by pool releases, at most one
   // for each entry freed, oldest first. Wakes that find no such entry are kept for the unblock
@@ -152,7 +169,7 @@ module bxw_ingress_replay
       head_q     <= '0;
       tail_q     <= '0;
     end else begin
-      if (unblock_i) begin
+      if (wake) begin
         released_q <= released_q | pool_woken | (valid_q & ~pool_waiting);
       end else if (pool_woken != '0) begin
         released_q <= released_q | pool_woken;
@@ -247,6 +264,17 @@ module bxw_ingress_replay
   int unsigned push_number_q[Depth];
   int unsigned since_unblock_q;
   logic [Depth-1:0] unblocked_q;
+  logic fill_woken;
+
+  always_comb begin
+    fill_woken = 1'b0;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (FillWakes && fill_end_i && valid_q[e] && storage[e].replay_wait == WaitFill &&
+          storage[e].line == fill_end_line_i) begin
+        fill_woken = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,10 +288,10 @@ module bxw_ingress_replay
       since_unblock_q <= unblock_i ? 1 : since_unblock_q + 32'(since_unblock_q <= UnblockWindow);
       for (int unsigned e = 0; e < Depth; e++) begin
         if (push_i && tail_q == PointerWidth'(e)) begin
-          unblocked_q[e] <= unblock_i || since_unblock_q <= UnblockWindow ||
+          unblocked_q[e] <= unblock_i || fill_woken || since_unblock_q <= UnblockWindow ||
               (ReleaseOrderWaits && push_op_i.replay_wait == WaitOrder &&
                (valid_q & ~unblocked_q) == '0);
-        end else if (unblock_i) begin
+        end else if (unblock_i || fill_woken) begin
           unblocked_q[e] <= 1'b1;
         end
       end
@@ -307,6 +335,15 @@ module bxw_ingress_replay
   no_push_beside_fill_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_error_i |-> !push_i)
   else $error("bxw_ingress: replay pushed in the cycle of a failed fill");
+
+  // T3 holds the fill-done pass in the cycle of a fill end, so no entry for that fill is written
+  if (FillWakes) begin : gen_fill_checks
+    no_fill_wait_beside_its_end :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     push_i && fill_end_i && push_op_i.replay_wait == WaitFill |->
+                     push_op_i.line != fill_end_line_i)
+    else $error("bxw_ingress: fill waiter pushed in the cycle its fill ended");
+  end
 
   no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (32'(count_q) < Depth))

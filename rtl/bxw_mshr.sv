@@ -188,6 +188,9 @@ module bxw_mshr
   logic      [      JobIdWidth-1:0] own_job_q          [      Mshrs];
   logic      [       BeatWidth-1:0] beat_q             [      Mshrs];
   logic      [TargetCountWidth-1:0] count_q            [      Mshrs];
+  logic      [           Mshrs-1:0] read_any_q;
+  logic      [           Mshrs-1:0] read_many_q;
+  logic      [       SmIdWidth-1:0] read_sm_q          [      Mshrs];
   logic      [   LineAddrWidth-1:0] line_q             [      Mshrs];
   logic      [   MaxFrameWidth-1:0] frame_q            [      Mshrs];
   logic      [         Sectors-1:0] fill_sectors_q     [      Mshrs];
@@ -197,6 +200,8 @@ module bxw_mshr
   logic                             alloc_offered;
   logic      [  MshrCountWidth-1:0] free_count;
   logic      [     MshrIdWidth-1:0] append_index;
+  logic                             alloc_read;
+  logic                             append_read;
   logic      [     MshrIdWidth-1:0] readout_owner;
 
   // line lookup
@@ -316,6 +321,8 @@ module bxw_mshr
   logic                             running_q;
 
   assign append_index  = append_i.mshr[MshrIdWidth-1:0];
+  assign alloc_read    = !alloc_i.targetless && alloc_i.target.kind == ReqRead;
+  assign append_read   = append_i.target.kind == ReqRead;
   assign readout_owner = wb_owner_q[readout_done_wb_i[WbIdWidth-1:0]];
   assign victim_write  = alloc_valid_i && alloc_i.victim_dirty;
   assign readout_owned = readout_done_valid_i && !wb_through_q[readout_done_wb_i[WbIdWidth-1:0]];
@@ -394,6 +401,8 @@ module bxw_mshr
         drain_cover_q[i]  <= 1'b0;
         beat_q[i]         <= '0;
         count_q[i]        <= '0;
+        read_any_q[i]     <= 1'b0;
+        read_many_q[i]    <= 1'b0;
       end else if (alloc_here) begin
         valid_q[i]        <= 1'b1;
         victim_ready_q[i] <= !alloc_i.victim_dirty;
@@ -407,6 +416,8 @@ module bxw_mshr
         drain_cover_q[i]  <= 1'b0;
         beat_q[i]         <= '0;
         count_q[i]        <= alloc_i.targetless ? '0 : TargetCountWidth'(1);
+        read_any_q[i]     <= alloc_read;
+        read_many_q[i]    <= 1'b0;
       end else begin
         if (free_here) begin
           valid_q[i] <= 1'b0;
@@ -437,6 +448,12 @@ module bxw_mshr
         if (append_here) begin
           count_q[i] <= count_q[i] + 1'b1;
         end
+        if (append_here && append_read) begin
+          read_any_q[i] <= 1'b1;
+          if (read_any_q[i] && append_i.target.sm != read_sm_q[i]) begin
+            read_many_q[i] <= 1'b1;
+          end
+        end
         if (beat_here) begin
           beat_q[i] <= beat_q[i] + 1'b1;
           if (beat_error) begin
@@ -457,6 +474,9 @@ module bxw_mshr
         victim_job_q[i]   <= alloc_i.wait_victim_job;
         own_job_q[i]      <= alloc_i.wait_own_job;
       end
+      if (alloc_here || (append_here && append_read && !read_any_q[i])) begin
+        read_sm_q[i] <= alloc_here ? alloc_i.target.sm : append_i.target.sm;
+      end
     end
 
     assign cam_match[i] = valid_q[i] && line_q[i] == cam_line_i;
@@ -465,6 +485,11 @@ module bxw_mshr
     assign eligible[i] = valid_q[i] && victim_ready_q[i] && !victim_wait_q[i] && !own_wait_q[i] &&
         !issued_q[i] && !checking_q[i];
   end
+
+  // read targets of the looked-up entry, the allocating request included
+  assign status_o.read_any  = read_any_q[status_index_i];
+  assign status_o.read_many = read_many_q[status_index_i];
+  assign status_o.read_sm   = read_sm_q[status_index_i];
 
   always_ff @(posedge clk_i) begin
     if (victim_write) begin
@@ -522,6 +547,8 @@ module bxw_mshr
     end
   end
 
+  // Every status field is read from registers that an allocation or append writes at the end of
+  // its T3 cycle, so the status is already current for the op in T3 behind it.
   assign status_o.valid  = valid_q[status_index_i];
   assign status_o.closed = closed_q[status_index_i];
   assign status_o.full   = count_q[status_index_i] == TargetCountWidth'(Cfg.Targets);
@@ -918,6 +945,8 @@ module bxw_mshr
       readout_done_valid_i && !wb_through_q[readout_done_wb_i[WbIdWidth-1:0]] |->
       valid_q[readout_owner] && !victim_ready_q[readout_owner] &&
       MaxWbIdWidth'(readout_done_wb_i[WbIdWidth-1:0]) == readout_done_wb_i);
+  a_read_many_has_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (read_many_q & ~read_any_q) == '0);
   a_cam_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cam_match));
   a_mshr_conserved :

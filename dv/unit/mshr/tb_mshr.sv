@@ -22,7 +22,7 @@ module tb_mshr;
   localparam int unsigned ReadBound = 16;
   localparam int unsigned WaitCycles = 30;
   localparam int unsigned EventBound = 400;
-  localparam int unsigned DirectedChecks = 42;
+  localparam int unsigned DirectedChecks = 49;
   // a read after the store or atomic of its entry is injected only with at most this many such
   // reads injected since the last cycle in which target_hold_ok was high
   localparam int unsigned ReadsAhead = 1;
@@ -355,6 +355,12 @@ module tb_mshr;
   int     atomics_answered;
   int     atomic_errors_checked;
   int     targetless_allocs;
+  int     last_write_index;
+  int     last_write_cycle;
+  int     status_after_write;
+  int     status_no_read;
+  int     status_one_reader;
+  int     status_many_readers;
   int     drains_run;
   int     beats_before_drain;
   int     passes_while_busy;
@@ -512,7 +518,6 @@ module tb_mshr;
     target.mask     = SectorBytes'({$urandom(), $urandom()});
     target.amo_op   = amo_op_e'($urandom_range(9));
     target.amo_size = amo_size_e'($urandom_range(1));
-    target.credit   = 1'($urandom());
     with_data       = target.kind != ReqRead;
     return target;
   endfunction
@@ -542,8 +547,7 @@ module tb_mshr;
         if (!descriptor.valid || descriptor.kind != targets[index][j].kind || descriptor.tracked ||
             descriptor.hint || descriptor.system != (targets[index][j].scope == ScopeSystem) ||
             descriptor.sm != targets[index][j].sm || descriptor.tag != targets[index][j].tag ||
-            descriptor.sector != targets[index][j].sector ||
-            descriptor.credit != targets[index][j].credit) begin
+            descriptor.sector != targets[index][j].sector) begin
           fail($sformatf("fill-done descriptor %0d of entry %0d", j, index));
         end
       end else if (descriptor.valid) begin
@@ -581,7 +585,7 @@ module tb_mshr;
     expected.amo_size = target.amo_size;
     mismatch = op.req != expected;
     mismatch |= op.src != SrcMshr || op.line != line[index] || op.error;
-    mismatch |= op.set != set_hash(Cfg, line[index]) || op.credit != target.credit;
+    mismatch |= op.set != set_hash(Cfg, line[index]);
     mismatch |= op.last != (j == targets[index].size() - 1);
     if (mismatch) begin
       fail($sformatf("target %0d of entry %0d", j, index));
@@ -861,6 +865,8 @@ module tb_mshr;
     if (line_in_tracker(request.line)) reads_behind_writes++;
     phase[index]        = EntryWaiting;
     alloc_cycle[index]  = cycle;
+    last_write_index    = index;
+    last_write_cycle    = cycle;
     fills_of[index]     = 0;
     line[index]         = request.line;
     frame[index]        = alloc.frame;
@@ -1095,11 +1101,31 @@ module tb_mshr;
     return start_alloc(request, target, with_data);
   endfunction
 
+  // read targets of an entry as the testbench wrote them, the allocating one included
+  function automatic void expected_reads(int index, output bit any, output bit many,
+                                         output logic [SmIdWidth-1:0] first);
+    any   = 1'b0;
+    many  = 1'b0;
+    first = '0;
+    for (int j = 0; j < targets[index].size(); j++) begin
+      if (targets[index][j].kind != ReqRead) continue;
+      if (!any) first = targets[index][j].sm;
+      else if (targets[index][j].sm != first) many = 1'b1;
+      any = 1'b1;
+    end
+  endfunction
+
+  // Half of the appends look at the entry written in the cycle before, as T3 does for the op
+  // behind an allocation or append of its line.
   task automatic try_append();
     int index;
     target_t target;
     bit with_data;
+    bit read_any;
+    bit read_many;
+    logic [SmIdWidth-1:0] read_sm;
     index = $urandom_range(Mshrs - 1);
+    if (last_write_cycle == cycle - 1 && $urandom_range(1) == 0) index = last_write_index;
     status_index = MshrIdWidth'(index);
     #1;
     if (status.valid != (phase[index] != EntryFree)) begin
@@ -1113,8 +1139,24 @@ module tb_mshr;
       fail($sformatf("entry %0d not closed", index));
     if (phase[index] == EntryWaiting && status.closed)
       fail($sformatf("entry %0d closed early", index));
+    expected_reads(index, read_any, read_many, read_sm);
+    if (status.read_any != read_any || status.read_many != read_many ||
+        (read_any && status.read_sm != read_sm))
+      fail($sformatf(
+           "read targets of entry %0d: any %0b many %0b sm %0d",
+           index,
+           status.read_any,
+           status.read_many,
+           status.read_sm
+           ));
+    if (last_write_cycle == cycle - 1 && last_write_index == index) status_after_write++;
+    if (!read_any) status_no_read++;
+    else if (read_many) status_many_readers++;
+    else status_one_reader++;
     if (status.closed || status.full) return;
     target = random_target(1'b0, pool_ok, with_data);
+    // a read of the first reader now and then, so that entries with one reader stay common
+    if (read_any && target.kind == ReqRead && $urandom_range(1) == 0) target.sm = read_sm;
     if (phase[index] == EntryClosed) appends_after_last_beat++;
     add_target(index, target, with_data);
   endtask
@@ -1132,6 +1174,8 @@ module tb_mshr;
     targets[index].push_back(target);
     has_data[index].push_back(with_data);
     store_data[index].push_back(append.data);
+    last_write_index = index;
+    last_write_cycle = cycle;
     appends++;
   endfunction
 
@@ -1474,6 +1518,8 @@ module tb_mshr;
       job_reusable[j] = 0;
     end
     done_now            = -1;
+    last_write_index    = 0;
+    last_write_cycle    = -2;
     forced_alloc.valid  = 1'b0;
     forced_append       = 1'b0;
     forced_append_sm    = -1;
@@ -1984,6 +2030,65 @@ module tb_mshr;
     directed_on = 1'b0;
   endtask
 
+  // read targets as t3 sees them in the cycle after the allocation or append
+  task automatic expect_reads(int index, bit any, bit many, int sm, string what);
+    status_index = MshrIdWidth'(index);
+    #1;
+    if (status.read_any != any || status.read_many != many || (any && int'(status.read_sm) != sm))
+      fail($sformatf(
+           "%s: read targets of entry %0d any %0b many %0b sm %0d",
+           what,
+           index,
+           status.read_any,
+           status.read_many,
+           status.read_sm
+           ));
+    else directed_checks++;
+  endtask
+
+  // a live job keeps each read from being issued, so every append finds its entry open
+  task automatic directed_read_status();
+    alloc_request_t request;
+    int first;
+    int second;
+    directed_on      = 1'b1;
+
+    request          = read_request(50);
+    request.sm       = 2;
+    request.wait_own = 1'b1;
+    request.own_job  = 11;
+    directed_alloc(request, first);
+    step();
+    expect_reads(first, 1'b1, 1'b0, 2, "read allocation");
+    directed_append(first, ReqWrite, 5);
+    step();
+    expect_reads(first, 1'b1, 1'b0, 2, "store appended");
+    directed_append(first, ReqRead, 2);
+    step();
+    expect_reads(first, 1'b1, 1'b0, 2, "read of the same sm appended");
+    directed_append(first, ReqRead, 6);
+    step();
+    expect_reads(first, 1'b1, 1'b1, 2, "read of another sm appended");
+
+    request            = read_request(51);
+    request.targetless = 1'b1;
+    request.wait_own   = 1'b1;
+    request.own_job    = 11;
+    directed_alloc(request, second);
+    step();
+    expect_reads(second, 1'b0, 1'b0, 0, "targetless allocation");
+    directed_append(second, ReqAtomic, 4);
+    step();
+    expect_reads(second, 1'b0, 1'b0, 0, "atomic appended");
+    directed_append(second, ReqRead, 4);
+    step();
+    expect_reads(second, 1'b1, 1'b0, 4, "first read appended");
+
+    directed_done(11);
+    settle("read status entries");
+    directed_on = 1'b0;
+  endtask
+
   // system scope: write-throughs answered at b in line order, and an atomic behind its line
   task automatic directed_system();
     through_request_t write;
@@ -2115,10 +2220,16 @@ module tb_mshr;
         ack_errors_checked == 0 || atomics_sent < 5 || atomics_answered < 5 ||
         atomic_errors_checked == 0 || targetless_allocs < 20)
       fail("system-scope cases not reached");
+    if (status_after_write < 100 || status_no_read < 20 || status_one_reader < 20 ||
+        status_many_readers < 20)
+      fail("read target status cases not reached");
     $display(
         "tb_mshr: write-throughs %0d acknowledged %0d held %0d failed %0d atomics %0d failed %0d targetless %0d",
         throughs_checked, acks_checked, held_acks_checked, ack_errors_checked, atomics_answered,
         atomic_errors_checked, targetless_allocs);
+    $display(
+        "tb_mshr: status checks after a write %0d without reads %0d one reader %0d several %0d",
+        status_after_write, status_no_read, status_one_reader, status_many_readers);
     $display(
         "tb_mshr: waits %0d cleared at allocation %0d reads after waits %0d tracker hits %0d misses %0d",
         waits_set, waits_cleared_at_alloc, reads_after_waits, tracker_hits, tracker_misses);
@@ -2138,6 +2249,7 @@ module tb_mshr;
     directed_data_backlog();
     directed_drain();
     directed_system();
+    directed_read_status();
     if (directed_checks != DirectedChecks) begin
       fail($sformatf("%0d of %0d directed checks ran", directed_checks, DirectedChecks));
     end

@@ -493,7 +493,17 @@ module bxw_mshr_targets
   // atomic, and no job can exist on the line before that target, so only the reads it meets can
   // need a read slot. The entry is parked at such a read while target_hold_ok is low, so other
   // entries go on.
-  assign seq_record    = seq_word_q[seq_next_q*RecordWidth+:RecordWidth];
+  // The lane is chosen by a compare per lane. A part-select at seq_next_q*RecordWidth maps to a
+  // shifter whose out-of-range bits are undefined, and the proof flow rejects those.
+  always_comb begin
+    seq_record = '0;
+    for (int unsigned j = 0; j < Targets; j++) begin
+      if (seq_next_q == TargetIdWidth'(j)) begin
+        seq_record = seq_word_q[j*RecordWidth+:RecordWidth];
+      end
+    end
+  end
+
   assign seq_read      = seq_record.target.kind == ReqRead;
   assign seq_read_ok   = target_hold_ok_i && reads_queued_q <= TargetQueueCountWidth'(ReadsAhead);
   assign seq_park      = seq_active_q && seq_read && !target_hold_ok_i;

@@ -14,7 +14,10 @@ module ingress_replay_check
     input logic fill_end_i,
     input logic fill_error_i,
     input logic [LineAddrWidth-1:0] fill_end_line_i,
-    input logic pop_i
+    input logic pop_i,
+    input logic [LineAddrWidth-1:0] order_line_i,
+    input logic [SeqWidth-1:0] order_seq_i,
+    input logic [SmIdWidth-1:0] order_sm_i
 );
 
   localparam int unsigned UnblockWindow = 4;
@@ -24,16 +27,22 @@ module ingress_replay_check
 
   logic head_valid;
   op_t head_op;
+  logic order_match;
+  logic [Depth-1:0] push_match;
   logic entry_valid[Depth];
   logic [LineAddrWidth-1:0] entry_line[Depth];
-  logic [SeqWidth-1:0] entry_seq[Depth];
   logic [CountWidth-1:0] count;
   logic waiting;
   logic evict_waiting;
+  logic slot_waiting;
+  logic sm_waiting;
 
+  // the hold queue of the ingress
   bxw_ingress_replay #(
-      .Cfg      (Cfg),
-      .FillWakes(1'b1)
+      .Cfg              (Cfg),
+      .UnblockWindow    (UnblockWindow),
+      .ReleaseOrderWaits(1'b1),
+      .FillWakes        (1'b1)
   ) u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -46,12 +55,18 @@ module ingress_replay_check
       .head_valid_o     (head_valid),
       .head_op_o        (head_op),
       .pop_i            (pop_i),
+      .order_line_i     (order_line_i),
+      .order_seq_i      (order_seq_i),
+      .order_sm_i       (order_sm_i),
+      .order_match_o    (order_match),
+      .push_match_o     (push_match),
       .entry_valid_o    (entry_valid),
       .entry_line_o     (entry_line),
-      .entry_seq_o      (entry_seq),
       .count_o          (count),
       .waiting_o        (waiting),
-      .evict_waiting_o  (evict_waiting)
+      .evict_waiting_o  (evict_waiting),
+      .slot_waiting_o   (slot_waiting),
+      .sm_waiting_o     (sm_waiting)
   );
 
   // reset in the first cycle only
@@ -71,36 +86,80 @@ module ingress_replay_check
   logic [Ids-1:0] released_q;
   logic [LineBits-1:0] line_q[Ids];
   logic [ReqTagWidth-1:0] tag_q[Ids];
-  logic [Ids-1:0] fill_wait_q;
+  replay_wait_e wait_q[Ids];
+  logic sm_q[Ids];
   logic [Ids-1:0] held_ids;
+  logic [Ids-1:0] push_orders;
   logic fill_wake;
+  logic order_wake;
+  logic wake;
+  logic order_pending_q;
   logic [$clog2(UnblockWindow + 1)-1:0] window_q;
   logic push_released;
+  logic push_deferred;
   logic [LineBits-1:0] expected_line;
   logic [ReqTagWidth-1:0] expected_tag;
   logic expected_released;
+  logic expected_order_match;
+  logic expected_waiting;
+  logic expected_evict_waiting;
+  logic expected_slot_waiting;
+  logic expected_sm_waiting;
 
-  // ids still in the queue, and a fill end that one of them waits for
+  // a store that waits for an sm, a credit or a fill orders only its own sm
+  function automatic logic orders_sm(replay_wait_e reason, logic owner, logic [SmIdWidth-1:0] sm);
+    return !(reason == WaitSm || reason == WaitCredit || reason == WaitFill) ||
+        SmIdWidth'(owner) == sm;
+  endfunction
+
+  // ids still in the queue, and what they wait for
   always_comb begin
-    fill_wake = 1'b0;
+    fill_wake              = 1'b0;
+    expected_order_match   = 1'b0;
+    expected_waiting       = 1'b0;
+    expected_evict_waiting = 1'b0;
+    expected_slot_waiting  = 1'b0;
+    expected_sm_waiting    = 1'b0;
     for (int unsigned id = 0; id < Ids; id++) begin
       held_ids[id] = 32'(IdWidth'(IdWidth'(id) - pop_id_q)) < 32'(held_q);
-      if (held_ids[id] && fill_wait_q[id] && fill_end_i &&
-          fill_end_line_i == LineAddrWidth'(line_q[id])) begin
-        fill_wake = 1'b1;
+      push_orders[id] = held_ids[id] && push_op_i.line == LineAddrWidth'(line_q[id]) &&
+          orders_sm(wait_q[id], sm_q[id], push_op_i.req.sm);
+      if (held_ids[id]) begin
+        if (wait_q[id] == WaitFill && fill_end_i &&
+            fill_end_line_i == LineAddrWidth'(line_q[id])) begin
+          fill_wake = 1'b1;
+        end
+        if (order_line_i == LineAddrWidth'(line_q[id]) && seq_older(SeqWidth'(id), order_seq_i) &&
+            orders_sm(wait_q[id], sm_q[id], order_sm_i)) begin
+          expected_order_match = 1'b1;
+        end
+        expected_waiting = expected_waiting || wait_q[id] == WaitMshr || wait_q[id] == WaitPool;
+        expected_evict_waiting = expected_evict_waiting || wait_q[id] == WaitEvictJob;
+        expected_slot_waiting = expected_slot_waiting || wait_q[id] == WaitEvictJob ||
+            wait_q[id] == WaitReadHold;
+        expected_sm_waiting = expected_sm_waiting || wait_q[id] == WaitSm;
       end
     end
   end
 
-  assign push_released = unblock_i || fill_wake || window_q != '0;
+  // An op that waits for order alone is released at its push when nothing in the queue waits.
+  // When only entries that do not order it wait, the queue wakes as soon as the oldest entry
+  // waits, which is after the released entries that order it have left.
+  assign order_wake = order_pending_q && held_q != '0 && !released_q[pop_id_q];
+  assign wake = unblock_i || fill_wake || order_wake;
+  assign push_released = wake || window_q != '0 ||
+      (push_op_i.replay_wait == WaitOrder && (held_ids & ~released_q) == '0);
+  assign push_deferred = push_op_i.replay_wait == WaitOrder && !push_released &&
+      (push_orders & ~released_q) == '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      push_id_q  <= '0;
-      pop_id_q   <= '0;
-      held_q     <= '0;
-      released_q <= '0;
-      window_q   <= '0;
+      push_id_q       <= '0;
+      pop_id_q        <= '0;
+      held_q          <= '0;
+      released_q      <= '0;
+      window_q        <= '0;
+      order_pending_q <= 1'b0;
     end else begin
       push_id_q <= push_id_q + IdWidth'(push_i);
       pop_id_q  <= pop_id_q + IdWidth'(pop_i);
@@ -109,18 +168,24 @@ module ingress_replay_check
       for (int unsigned id = 0; id < Ids; id++) begin
         if (push_i && push_id_q == IdWidth'(id)) begin
           released_q[id] <= push_released;
-        end else if (unblock_i || fill_wake) begin
+        end else if (wake) begin
           released_q[id] <= 1'b1;
         end
+      end
+      if (push_i && push_deferred) begin
+        order_pending_q <= 1'b1;
+      end else if (wake) begin
+        order_pending_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      line_q[push_id_q]      <= push_op_i.line[LineBits-1:0];
-      tag_q[push_id_q]       <= push_op_i.req.tag;
-      fill_wait_q[push_id_q] <= push_op_i.replay_wait == WaitFill;
+      line_q[push_id_q] <= push_op_i.line[LineBits-1:0];
+      tag_q[push_id_q]  <= push_op_i.req.tag;
+      wait_q[push_id_q] <= push_op_i.replay_wait;
+      sm_q[push_id_q]   <= push_op_i.req.sm[0];
     end
   end
 
@@ -159,11 +224,19 @@ module ingress_replay_check
       !(push_i && fill_end_i && push_op_i.replay_wait == WaitFill &&
         push_op_i.line == fill_end_line_i));
 
-  // the sequence number labels the push; two bits of the line keep the model small
-  // and still tell the line of a fill end from the others
+  // the sequence number labels the push; two bits of the line and one of the sm keep the
+  // model small and still tell lines and sms apart
   a_push_label :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      push_op_i.seq == SeqWidth'(push_id_q) && push_op_i.line >> LineBits == '0);
+      push_op_i.seq == SeqWidth'(push_id_q) && push_op_i.line >> LineBits == '0 &&
+      push_op_i.req.sm >> 1 == '0);
+
+  // the waits that send an op to the hold queue
+  a_hold_waits :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      push_op_i.replay_wait == WaitReadHold || push_op_i.replay_wait == WaitEvictJob ||
+      push_op_i.replay_wait == WaitOrder || push_op_i.replay_wait == WaitSm ||
+      push_op_i.replay_wait == WaitCredit || push_op_i.replay_wait == WaitFill);
 
   // entries leave in push order with the line and tag they came with
   a_pop_order :
@@ -175,10 +248,34 @@ module ingress_replay_check
   a_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count == held_q);
 
-  // the head is offered exactly when it was pushed within four cycles after an
-  // unblock or has seen an unblock, or the end of a fill that an entry waited for, since
+  // the head is offered exactly when it was released at its push or by a wake since
   a_head_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_valid == (held_q != '0 && expected_released));
+
+  // older entries of a line that order the sm of the op in T2
+  a_order_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_match == expected_order_match);
+
+  // entries that order the pushed op, one flag for each
+  logic push_match_lines;
+
+  always_comb begin
+    push_match_lines = 1'b1;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (push_match[e] && !(entry_valid[e] && entry_line[e] == push_op_i.line)) begin
+        push_match_lines = 1'b0;
+      end
+    end
+  end
+
+  a_push_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $countones(push_match) == $countones(push_orders) && push_match_lines);
+
+  a_class_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting == expected_waiting && evict_waiting == expected_evict_waiting &&
+      slot_waiting == expected_slot_waiting && sm_waiting == expected_sm_waiting);
 
 endmodule

@@ -32,9 +32,11 @@ module bxw_ingress
     // replay queue contents
     input  logic [LineAddrWidth-1:0] order_line_i,
     input  logic [     SeqWidth-1:0] order_seq_i,
+    input  logic [    SmIdWidth-1:0] order_sm_i,
     output logic                     order_match_o,
     output logic                     replay_waiting_o,
     output logic                     evict_waiting_o,
+    output logic                     hold_sm_waiting_o,
 
     input logic                             init_done_i,
     input logic                             unblock_i,
@@ -51,6 +53,10 @@ module bxw_ingress
   // longer than a full round-robin turn across both stages
   localparam int unsigned AgeEscapeCycles = 64;
   localparam int unsigned HazardLineBits = 16;
+  // cycles after a wake in which a pushed entry is written released, for a T3 decision that saw
+  // the state before the event
+  localparam int unsigned UnblockWindow = 4;
+  localparam int unsigned WindowWidth = $clog2(UnblockWindow + 1);
   localparam int unsigned SharedDepth = Cfg.ReplayDepth;
   localparam int unsigned HoldDepth = hold_entries(Cfg);
   localparam int unsigned LiveWidth = $clog2(SmLiveOps + 1);
@@ -65,6 +71,7 @@ module bxw_ingress
   // from_hold is read by the waiter checks only
   typedef struct packed {
     logic                    from_hold;
+    logic                    sm_wait;
     logic                    pool_wake;
     logic [SmIndexWidth-1:0] sm;
   } flight_t;
@@ -73,8 +80,8 @@ module bxw_ingress
 
   logic [          Groups-1:0] winner_valid;
   logic [          Groups-1:0] winner_ready;
-  req_t                        winner_req        [     Groups];
-  logic [   MaxSetIdWidth-1:0] winner_set        [     Groups];
+  req_t                        winner_req         [     Groups];
+  logic [   MaxSetIdWidth-1:0] winner_set         [     Groups];
   logic [          Groups-1:0] winner_aged;
 
   logic                        replay_head_valid;
@@ -90,7 +97,9 @@ module bxw_ingress
   logic                        hold_push;
   logic                        pool_return;
   logic                        hold_wait;
-  logic [       HoldDepth-1:0] hold_line_match;
+  logic [       HoldDepth-1:0] hold_push_match;
+  logic                        shared_order_match;
+  logic                        hold_order_match;
   logic [       Cfg.NumSm-1:0] sm_full_q;
   logic [       Cfg.NumSm-1:0] sm_pop;
   logic                        hold_head_valid;
@@ -99,13 +108,11 @@ module bxw_ingress
   logic [  HoldCountWidth-1:0] hold_count;
   logic                        hold_waiting;
   logic                        hold_evicts;
+  logic                        hold_slot_waits;
+  logic                        hold_sm_waits;
   logic                        hold_wake;
-  logic                        shared_valid      [SharedDepth];
-  logic [   LineAddrWidth-1:0] shared_line       [SharedDepth];
-  logic [        SeqWidth-1:0] shared_seq        [SharedDepth];
-  logic                        hold_valid        [  HoldDepth];
-  logic [   LineAddrWidth-1:0] hold_line         [  HoldDepth];
-  logic [        SeqWidth-1:0] hold_seq          [  HoldDepth];
+  logic                        shared_valid       [SharedDepth];
+  logic [   LineAddrWidth-1:0] shared_line        [SharedDepth];
 
   logic [ReplayCountWidth-1:0] in_flight_q;
   logic                        new_issue_ok;
@@ -131,6 +138,12 @@ module bxw_ingress
 
   logic [     CreditWidth-1:0] credit_count_q;
   logic                        credit_wake;
+  logic                        slot_push;
+  logic                        slot_late;
+  logic                        slot_late_q;
+  logic                        slot_wake;
+  logic [     WindowWidth-1:0] slot_window_q;
+  logic [ReplayCountWidth-1:0] sm_wait_flight_q;
 
   // intake opens one cycle after the tag ram walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,19 +210,15 @@ module bxw_ingress
   // verilator lint_on UNUSEDSIGNAL
 
   // replay queues
-  // A request that waits for a job, a read slot, an eviction job, an issue credit, a blocked sm or
-  // a fill, or for an older request of such a line, goes to the hold queue. Only a released read
+  // A request that waits for a read slot, an eviction job, an issue credit, a blocked sm or a
+  // fill, or for an older request in the hold queue, goes to the hold queue. Only a released read
   // slot or eviction job, a returned credit, an sm that is no longer blocked or the end of a fill
   // that an entry waits for opens it. Waiting requests stay live, and an sm takes no request from
   // its port while SmLiveOps of its requests are live, so its waiters always fit in its share of
   // the hold queue.
-  for (genvar e = 0; e < HoldDepth; e++) begin : gen_hold_match
-    assign hold_line_match[e] = hold_valid[e] && hold_line[e] == replay_op_i.line;
-  end
-
   assign hold_wait =
       replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob, WaitSm, WaitCredit, WaitFill} ||
-      (replay_op_i.replay_wait == WaitOrder && hold_line_match != '0);
+      (replay_op_i.replay_wait == WaitOrder && hold_push_match != '0);
   assign hold_push = replay_valid_i && hold_wait;
   assign shared_push = replay_valid_i && !hold_wait;
 
@@ -250,6 +259,7 @@ module bxw_ingress
   always_comb begin
     flight_push = '0;
     flight_push.from_hold = take_replay && !shared_head_valid;
+    flight_push.sm_wait = take_replay && !shared_head_valid && hold_head_op.replay_wait == WaitSm;
     flight_push.pool_wake = take_replay && shared_head_valid &&
         shared_head_op.replay_wait == WaitPool;
     flight_push.sm        = take_replay ? replay_head_op.req.sm[SmIndexWidth-1:0] :
@@ -276,9 +286,11 @@ module bxw_ingress
   // follows unwritten bits, which synthesis would carry as unknown from power-up.
   assign flight_head = flight_empty ? '0 : flight_data;
 
+  // verilator lint_off PINCONNECTEMPTY
   bxw_ingress_replay #(
       .Cfg           (Cfg),
       .Depth         (SharedDepth),
+      .UnblockWindow (UnblockWindow),
       .CountPoolWakes(1'b1)
   ) u_replay (
       .clk_i          (clk_i),
@@ -294,17 +306,24 @@ module bxw_ingress
       .head_valid_o   (shared_head_valid),
       .head_op_o      (shared_head_op),
       .pop_i          (shared_pop),
+      .order_line_i   (order_line_i),
+      .order_seq_i    (order_seq_i),
+      .order_sm_i     (order_sm_i),
+      .order_match_o  (shared_order_match),
+      .push_match_o   (),
       .entry_valid_o  (shared_valid),
       .entry_line_o   (shared_line),
-      .entry_seq_o    (shared_seq),
       .count_o        (replay_count),
       .waiting_o      (shared_waiting),
-      .evict_waiting_o(shared_evicts)
+      .evict_waiting_o(shared_evicts),
+      .slot_waiting_o (),
+      .sm_waiting_o   ()
   );
 
   bxw_ingress_replay #(
       .Cfg              (Cfg),
       .Depth            (HoldDepth),
+      .UnblockWindow    (UnblockWindow),
       .ReleaseOrderWaits(1'b1),
       .FillWakes        (1'b1)
   ) u_hold (
@@ -321,29 +340,40 @@ module bxw_ingress
       .head_valid_o   (hold_head_valid),
       .head_op_o      (hold_head_op),
       .pop_i          (hold_pop),
-      .entry_valid_o  (hold_valid),
-      .entry_line_o   (hold_line),
-      .entry_seq_o    (hold_seq),
+      .order_line_i   (order_line_i),
+      .order_seq_i    (order_seq_i),
+      .order_sm_i     (order_sm_i),
+      .order_match_o  (hold_order_match),
+      .push_match_o   (hold_push_match),
+      .entry_valid_o  (),
+      .entry_line_o   (),
       .count_o        (hold_count),
       .waiting_o      (hold_waiting),
-      .evict_waiting_o(hold_evicts)
+      .evict_waiting_o(hold_evicts),
+      .slot_waiting_o (hold_slot_waits),
+      .sm_waiting_o   (hold_sm_waits)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // older entries of the line of the op in T2, which the tag pipeline sends back for order
-  always_comb begin
-    order_match_o = 1'b0;
-    for (int unsigned e = 0; e < SharedDepth; e++) begin
-      order_match_o = order_match_o || (shared_valid[e] && shared_line[e] == order_line_i &&
-                                        seq_older(shared_seq[e], order_seq_i));
-    end
-    for (int unsigned e = 0; e < HoldDepth; e++) begin
-      order_match_o = order_match_o ||
-          (hold_valid[e] && hold_line[e] == order_line_i && seq_older(hold_seq[e], order_seq_i));
-    end
-  end
+  assign order_match_o = shared_order_match || hold_order_match;
 
   assign replay_waiting_o = shared_waiting || hold_waiting;
   assign evict_waiting_o = shared_evicts || hold_evicts;
+
+  // WaitSm ops on their way from the hold queue to T3 still count as waiting, so that no new
+  // store takes the tokens that they wait for while they are out of the queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sm_wait_flight_q <= '0;
+    end else if (flight_push.sm_wait && !(retire_i && flight_head.sm_wait)) begin
+      sm_wait_flight_q <= sm_wait_flight_q + 1'b1;
+    end else if (retire_i && flight_head.sm_wait && !flight_push.sm_wait) begin
+      sm_wait_flight_q <= sm_wait_flight_q - 1'b1;
+    end
+  end
+
+  assign hold_sm_waiting_o = hold_sm_waits || sm_wait_flight_q != '0;
 
   // the shared head leaves first, and a hold entry leaves only while the shared queue could
   // take it back
@@ -447,7 +477,31 @@ module bxw_ingress
   // stays at zero until the next return, which therefore wakes the hold queue.
   assign credit_ok_o = credit_count_q != '0;
   assign credit_wake = credit_count_q == '0 && credit_return_i != '0;
-  assign hold_wake   = hold_release_i || sm_unblock_i || credit_wake;
+
+  // A freed read slot or eviction job wakes the hold queue only while an entry waits for one. An
+  // entry pushed in the cycle of a release that found none, or in the window after it, may have
+  // missed that release at T3, so it wakes the queue in the next cycle.
+  assign slot_push = replay_valid_i && replay_op_i.replay_wait inside {WaitReadHold, WaitEvictJob};
+  assign slot_late = slot_push && ((hold_release_i && !hold_slot_waits) || slot_window_q != '0);
+  assign slot_wake = (hold_release_i && hold_slot_waits) || slot_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_window_q <= '0;
+      slot_late_q   <= 1'b0;
+    end else begin
+      slot_late_q <= slot_late;
+      if ((hold_release_i && hold_slot_waits) || slot_late) begin
+        slot_window_q <= '0;
+      end else if (hold_release_i) begin
+        slot_window_q <= WindowWidth'(UnblockWindow);
+      end else if (slot_window_q != '0) begin
+        slot_window_q <= slot_window_q - 1'b1;
+      end
+    end
+  end
+
+  assign hold_wake = slot_wake || sm_unblock_i || credit_wake;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,6 +602,24 @@ module bxw_ingress
   flight_matches_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(flight_count) == 32'(in_flight_q))
   else $error("bxw_ingress: in-flight record disagrees with the count");
+
+  sm_wait_flight_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sm_wait_flight_q <= in_flight_q &&
+                   !(retire_i && flight_head.sm_wait && sm_wait_flight_q == '0))
+  else $error("bxw_ingress: count of WaitSm ops in flight out of range");
+
+  // a WaitOrder op goes to the hold queue only behind an entry there that orders its sm
+  order_waits_behind_own_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_push && replay_op_i.replay_wait == WaitOrder |-> hold_push_match != '0)
+  else $error("bxw_ingress: order wait written to the hold queue with no entry of its line");
+
+  // a read slot or eviction job freed while such an entry waits or is written wakes it
+  slot_release_wakes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_release_i && slot_push && !hold_wake |=> hold_wake)
+  else $error("bxw_ingress: read slot or eviction job freed beside a push without a wake");
 
   hold_entries_wait_for_jobs :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_push |-> hold_wait)

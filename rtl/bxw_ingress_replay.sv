@@ -31,13 +31,21 @@ module bxw_ingress_replay
     output op_t  head_op_o,
     input  logic pop_i,
 
-    // contents for the same-line checks
+    // same-line order of the op in T2 and of the pushed op
+    input  logic [LineAddrWidth-1:0] order_line_i,
+    input  logic [     SeqWidth-1:0] order_seq_i,
+    input  logic [    SmIdWidth-1:0] order_sm_i,
+    output logic                     order_match_o,
+    output logic [        Depth-1:0] push_match_o,
+
+    // contents
     output logic                     entry_valid_o  [Depth],
     output logic [LineAddrWidth-1:0] entry_line_o   [Depth],
-    output logic [     SeqWidth-1:0] entry_seq_o    [Depth],
     output logic [   CountWidth-1:0] count_o,
     output logic                     waiting_o,
-    output logic                     evict_waiting_o
+    output logic                     evict_waiting_o,
+    output logic                     slot_waiting_o,
+    output logic                     sm_waiting_o
 );
 
   localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
@@ -54,13 +62,25 @@ module bxw_ingress_replay
   logic [       Depth-1:0] valid_next;
   logic [       Depth-1:0] mshr_class_next;
   logic [       Depth-1:0] evict_class_next;
+  logic [       Depth-1:0] slot_class_next;
+  logic [       Depth-1:0] sm_class_next;
   logic                    waiting_q;
   logic                    evict_waiting_q;
+  logic                    slot_waiting_q;
+  logic                    sm_waiting_q;
   logic [ WindowWidth-1:0] window_q;
   logic [       Depth-1:0] fill_waiting;
   logic                    fill_wake;
   logic                    wake;
+  logic [       Depth-1:0] sm_only;
+  logic [       Depth-1:0] order_hits;
+  logic [       Depth-1:0] push_match;
+  logic [       Depth-1:0] unreleased;
+  logic                    order_push;
   logic                    order_released;
+  logic                    order_deferred;
+  logic                    order_pending_q;
+  logic                    order_wake;
   logic                    release_on_push;
   logic [       Depth-1:0] pool_waiting;
   logic [       Depth-1:0] pool_woken;
@@ -87,7 +107,23 @@ module bxw_ingress_replay
   end
 
   assign fill_wake = fill_end_i && fill_waiting != '0;
-  assign wake = unblock_i || fill_wake;
+  assign wake = unblock_i || fill_wake || order_wake;
+
+  // Order across sms is free. An entry that waits for a throttled sm, a credit or a fill keeps
+  // only later requests of its own sm behind it, so that it holds back no other sm.
+  for (genvar e = 0; e < Depth; e++) begin : gen_order
+    logic older;
+
+    assign older = seq_older(storage[e].seq, order_seq_i);
+    assign sm_only[e] = storage[e].replay_wait inside {WaitSm, WaitCredit, WaitFill};
+    assign order_hits[e] = valid_q[e] && storage[e].line == order_line_i && older &&
+        (!sm_only[e] || storage[e].req.sm == order_sm_i);
+    assign push_match[e] = valid_q[e] && storage[e].line == push_op_i.line &&
+        (!sm_only[e] || storage[e].req.sm == push_op_i.req.sm);
+  end
+
+  assign order_match_o = order_hits != '0;
+  assign push_match_o  = push_match;
 
   // recent unblock window
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,8 +139,26 @@ module bxw_ingress_replay
   // An entry that waits only for order behind older entries of this queue is written released
   // when no entry ahead of it waits. The pulse that released those entries has passed, and no
   // later pulse is due once they have left.
-  assign order_released = ReleaseOrderWaits && push_op_i.replay_wait == WaitOrder &&
-                          (valid_q & ~released_q) == '0;
+  assign unreleased = valid_q & ~released_q;
+  assign order_push = ReleaseOrderWaits && push_op_i.replay_wait == WaitOrder;
+  assign order_released = order_push && unreleased == '0;
+
+  // When the entries that order it are released but some other entry waits, it is written
+  // waiting, and the queue is woken once the released entries have left, which a waiting head
+  // shows. It would otherwise wait for the wake of an unrelated entry, such as a store of another
+  // sm that waits for a whole budget window.
+  assign order_deferred = order_push && unreleased != '0 && (push_match & unreleased) == '0;
+  assign order_wake = order_pending_q && valid_q[head_q] && !released_q[head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_pending_q <= 1'b0;
+    end else if (push_i && order_deferred && !release_on_push) begin
+      order_pending_q <= 1'b1;
+    end else if (wake) begin
+      order_pending_q <= 1'b0;
+    end
+  end
 
   // A WaitFill entry written within the window is released like any other, at the cost of one
   // more pass. Written waiting, it would hold the released entries behind it at the head.
@@ -218,6 +272,8 @@ module bxw_ingress_replay
       valid_next[e] = pushed || (valid_q[e] && !(pop_i && head_q == PointerWidth'(e)));
       mshr_class_next[e] = valid_next[e] && wait_reason inside {WaitMshr, WaitPool};
       evict_class_next[e] = valid_next[e] && wait_reason == WaitEvictJob;
+      slot_class_next[e] = valid_next[e] && wait_reason inside {WaitReadHold, WaitEvictJob};
+      sm_class_next[e] = valid_next[e] && wait_reason == WaitSm;
     end
   end
 
@@ -226,10 +282,14 @@ module bxw_ingress_replay
       count_q         <= '0;
       waiting_q       <= 1'b0;
       evict_waiting_q <= 1'b0;
+      slot_waiting_q  <= 1'b0;
+      sm_waiting_q    <= 1'b0;
     end else begin
       count_q         <= count_next;
       waiting_q       <= mshr_class_next != '0;
       evict_waiting_q <= evict_class_next != '0;
+      slot_waiting_q  <= slot_class_next != '0;
+      sm_waiting_q    <= sm_class_next != '0;
     end
   end
 
@@ -240,21 +300,26 @@ module bxw_ingress_replay
   assign count_o         = count_q;
   assign waiting_o       = waiting_q;
   assign evict_waiting_o = evict_waiting_q;
+  assign slot_waiting_o  = slot_waiting_q;
+  assign sm_waiting_o    = sm_waiting_q;
 
   for (genvar e = 0; e < Depth; e++) begin : gen_entry
     assign entry_valid_o[e] = valid_q[e];
     assign entry_line_o[e]  = storage[e].line;
-    assign entry_seq_o[e]   = storage[e].seq;
   end
 
 `ifndef SYNTHESIS
   logic [Depth-1:0] mshr_entries;
   logic [Depth-1:0] evict_entries;
+  logic [Depth-1:0] slot_entries;
+  logic [Depth-1:0] sm_entries;
 
   always_comb begin
     for (int unsigned e = 0; e < Depth; e++) begin
       mshr_entries[e]  = valid_q[e] && storage[e].replay_wait inside {WaitMshr, WaitPool};
       evict_entries[e] = valid_q[e] && storage[e].replay_wait == WaitEvictJob;
+      slot_entries[e]  = valid_q[e] && storage[e].replay_wait inside {WaitReadHold, WaitEvictJob};
+      sm_entries[e]    = valid_q[e] && storage[e].replay_wait == WaitSm;
     end
   end
 
@@ -265,16 +330,38 @@ module bxw_ingress_replay
   int unsigned since_unblock_q;
   logic [Depth-1:0] unblocked_q;
   logic fill_woken;
+  logic order_armed_q;
+  logic order_woken;
+  logic any_woken;
+  logic push_unblocked;
+  logic order_line_waits;
+  logic other_waits;
 
   always_comb begin
     fill_woken = 1'b0;
+    order_line_waits = 1'b0;
+    other_waits = 1'b0;
     for (int unsigned e = 0; e < Depth; e++) begin
       if (FillWakes && fill_end_i && valid_q[e] && storage[e].replay_wait == WaitFill &&
           storage[e].line == fill_end_line_i) begin
         fill_woken = 1'b1;
       end
+      if (valid_q[e] && !unblocked_q[e]) begin
+        if (storage[e].line == push_op_i.line &&
+            (storage[e].req.sm == push_op_i.req.sm ||
+             !(storage[e].replay_wait inside {WaitSm, WaitCredit, WaitFill}))) begin
+          order_line_waits = 1'b1;
+        end else begin
+          other_waits = 1'b1;
+        end
+      end
     end
   end
+
+  assign order_woken = order_armed_q && valid_q[head_q] && !unblocked_q[head_q];
+  assign any_woken = unblock_i || fill_woken || order_woken;
+  assign push_unblocked = any_woken || since_unblock_q <= UnblockWindow || (ReleaseOrderWaits &&
+      push_op_i.replay_wait == WaitOrder && !order_line_waits && !other_waits);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,18 +369,23 @@ module bxw_ingress_replay
       pops_q          <= 0;
       since_unblock_q <= UnblockWindow + 1;
       unblocked_q     <= '0;
+      order_armed_q   <= 1'b0;
     end else begin
       pushes_q        <= pushes_q + 32'(push_i);
       pops_q          <= pops_q + 32'(pop_i);
       since_unblock_q <= unblock_i ? 1 : since_unblock_q + 32'(since_unblock_q <= UnblockWindow);
       for (int unsigned e = 0; e < Depth; e++) begin
         if (push_i && tail_q == PointerWidth'(e)) begin
-          unblocked_q[e] <= unblock_i || fill_woken || since_unblock_q <= UnblockWindow ||
-              (ReleaseOrderWaits && push_op_i.replay_wait == WaitOrder &&
-               (valid_q & ~unblocked_q) == '0);
-        end else if (unblock_i || fill_woken) begin
+          unblocked_q[e] <= push_unblocked;
+        end else if (any_woken) begin
           unblocked_q[e] <= 1'b1;
         end
+      end
+      if (ReleaseOrderWaits && push_i && push_op_i.replay_wait == WaitOrder && !push_unblocked &&
+          !order_line_waits) begin
+        order_armed_q <= 1'b1;
+      end else if (any_woken) begin
+        order_armed_q <= 1'b0;
       end
     end
   end
@@ -355,7 +447,8 @@ module bxw_ingress_replay
 
   waiting_matches_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   waiting_o == (mshr_entries != '0) && evict_waiting_o == (evict_entries != '0))
+                   waiting_o == (mshr_entries != '0) && evict_waiting_o == (evict_entries != '0) &&
+                   slot_waiting_o == (slot_entries != '0) && sm_waiting_o == (sm_entries != '0))
   else $error("bxw_ingress: replay waiting flags disagree with the queued entries");
 
   count_matches_valid :

@@ -106,9 +106,9 @@ module ingress_replay_check
   logic expected_slot_waiting;
   logic expected_sm_waiting;
 
-  // a store that waits for an sm, a credit or a fill orders only its own sm
+  // a store that waits for an sm, a credit or a fill, and an order wait, order only their own sm
   function automatic logic orders_sm(replay_wait_e reason, logic owner, logic [SmIdWidth-1:0] sm);
-    return !(reason == WaitSm || reason == WaitCredit || reason == WaitFill) ||
+    return !(reason == WaitSm || reason == WaitCredit || reason == WaitFill || reason == WaitOrder) ||
         SmIdWidth'(owner) == sm;
   endfunction
 

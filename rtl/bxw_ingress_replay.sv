@@ -109,13 +109,14 @@ module bxw_ingress_replay
   assign fill_wake = fill_end_i && fill_waiting != '0;
   assign wake = unblock_i || fill_wake || order_wake;
 
-  // Order across sms is free. An entry that waits for a throttled sm, a credit or a fill keeps
-  // only later requests of its own sm behind it, so that it holds back no other sm.
+  // Order across sms is free. An entry that waits for a throttled sm, a credit or a fill, or for
+  // order alone, keeps only later requests of its own sm behind it, so that it holds back no
+  // other sm. An entry that waits for a shared resource still orders every sm.
   for (genvar e = 0; e < Depth; e++) begin : gen_order
     logic older;
 
     assign older = seq_older(storage[e].seq, order_seq_i);
-    assign sm_only[e] = storage[e].replay_wait inside {WaitSm, WaitCredit, WaitFill};
+    assign sm_only[e] = storage[e].replay_wait inside {WaitSm, WaitCredit, WaitFill, WaitOrder};
     assign order_hits[e] = valid_q[e] && storage[e].line == order_line_i && older &&
         (!sm_only[e] || storage[e].req.sm == order_sm_i);
     assign push_match[e] = valid_q[e] && storage[e].line == push_op_i.line &&
@@ -349,7 +350,7 @@ module bxw_ingress_replay
       if (valid_q[e] && !unblocked_q[e]) begin
         if (storage[e].line == push_op_i.line &&
             (storage[e].req.sm == push_op_i.req.sm ||
-             !(storage[e].replay_wait inside {WaitSm, WaitCredit, WaitFill}))) begin
+             !(storage[e].replay_wait inside {WaitSm, WaitCredit, WaitFill, WaitOrder}))) begin
           order_line_waits = 1'b1;
         end else begin
           other_waits = 1'b1;

@@ -503,7 +503,8 @@ package bxw_pkg;
   function automatic op_t fill_end_mark(op_t op, logic fill_end, logic fill_error,
                                         logic [LineAddrWidth-1:0] line);
     if (fill_end && op.op_type == OpRequest && op.fill_live && op.line == line) begin
-      if (fill_error && op.req.kind == ReqWrite && op.req.scope == ScopeSystem) begin
+      if (fill_error && (op.req.kind == ReqWrite ||
+                         (op.req.kind == ReqAtomic && op.req.scope != ScopeSystem))) begin
         op.fill_failed = 1'b1;
       end
       op.fill_live = 1'b0;

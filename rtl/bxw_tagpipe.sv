@@ -10,7 +10,6 @@ module bxw_tagpipe
     localparam int unsigned TrackerIdWidth = $clog2(Cfg.Trackers),
     localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs),
     localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps),
-    localparam int unsigned CreditCountWidth = 6,
     localparam int unsigned TagWidth = line_tag_width(Cfg)
 ) (
     input logic clk_i,
@@ -31,22 +30,21 @@ module bxw_tagpipe
     input  op_t  jobdone_op_i,
 
     // ingress return paths
-    output logic                        replay_valid_o,
-    output op_t                         replay_op_o,
-    output logic                        retire_o,
-    output logic                        unblock_o,
-    output logic [CreditCountWidth-1:0] credit_return_o,
-    output logic                        credit_take_o,
-    input  logic                        credit_ok_i,
-    output logic                        fill_end_o,
-    output logic                        fill_error_o,
-    output logic [   LineAddrWidth-1:0] fill_end_line_o,
-    output logic [   LineAddrWidth-1:0] order_line_o,
-    output logic [        SeqWidth-1:0] order_seq_o,
-    input  logic                        order_match_i,
-    input  logic                        replay_waiting_i,
-    input  logic                        evict_waiting_i,
-    output logic                        init_done_o,
+    output logic                     replay_valid_o,
+    output op_t                      replay_op_o,
+    output logic                     retire_o,
+    output logic                     unblock_o,
+    output logic                     credit_take_o,
+    input  logic                     credit_ok_i,
+    output logic                     fill_end_o,
+    output logic                     fill_error_o,
+    output logic [LineAddrWidth-1:0] fill_end_line_o,
+    output logic [LineAddrWidth-1:0] order_line_o,
+    output logic [     SeqWidth-1:0] order_seq_o,
+    input  logic                     order_match_i,
+    input  logic                     replay_waiting_i,
+    input  logic                     evict_waiting_i,
+    output logic                     init_done_o,
 
     // mshr and write tracker lookup
     output logic         [LineAddrWidth-1:0] cam_line_o,
@@ -90,10 +88,7 @@ module bxw_tagpipe
     output logic        [JobIndexWidth-1:0] job_status_index_o,
     input  job_status_t                     job_status_i,
     output logic        [JobIndexWidth-1:0] victim_status_index_o,
-    // the victim lookup needs no blocked flag
-    // verilator lint_off UNUSEDSIGNAL
     input  job_status_t                     victim_status_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // job offers and commands
     input  logic                          job_ok_i,
@@ -101,7 +96,9 @@ module bxw_tagpipe
     input  logic                          evict_job_ok_i,
     input  logic     [HeldIndexWidth-1:0] held_index_i,
     input  logic                          read_hold_ok_i,
-    input  logic     [     Cfg.NumSm-1:0] sm_blocked_i,
+    input  logic     [     Cfg.NumSm-1:0] sm_admit_i,
+    input  logic     [     Cfg.NumSm-1:0] sm_admit2_i,
+    output logic     [     Cfg.NumSm-1:0] refused_o,
     output logic                          job_valid_o,
     output job_cmd_t                      job_cmd_o,
 
@@ -259,6 +256,7 @@ module bxw_tagpipe
   logic                                          cam_from_ahead;
   logic                                          mshr_hit;
   logic                                          mshr_live;
+  logic                                          mshr_read_other;
   logic                                          own_job_from_ahead;
   logic                                          own_job_hit;
   logic                                          own_job_live;
@@ -289,6 +287,8 @@ module bxw_tagpipe
   logic                                          t4_store_job_q;
   logic      [ JobIndexWidth-1:0]                t4_job_index_q;
   logic                                          t4_replayed_q;
+  logic      [     Cfg.NumSm-1:0]                t4_counted_sms_q;
+  logic      [     Cfg.NumSm-1:0]                sm_admit;
 
   set_word_t                                     written_word_q;
 
@@ -562,6 +562,8 @@ module bxw_tagpipe
   assign mshr_hit = t3_cam_hit_q || cam_from_ahead;
   assign status_index_o = cam_from_ahead ? t4_alloc_index_q : t3_cam_index_q;
   assign mshr_live = mshr_hit && status_i.valid && status_i.line == t3_op_q.line;
+  assign mshr_read_other = status_i.read_any &&
+                           (status_i.read_many || status_i.read_sm != t3_req.sm);
 
   // only a store job made in T4 needs a correction, because an eviction in T4 retagged its
   // set and held every op of that set in T2. The job table writes the line of that job one
@@ -576,6 +578,10 @@ module bxw_tagpipe
   assign victim_status_index_o = victim_job_from_ahead ? t4_job_index_q : t3_victim_cam_index_q;
   assign victim_job_live = (t3_victim_cam_hit_q || victim_job_from_ahead) &&
       victim_status_i.live && (victim_job_from_ahead || victim_status_i.line == t3_victim_line_q);
+
+  // The admission flags leave out the counted command of the op now in T4, which the job unit
+  // has only registered, so an sm that it names needs room for two invalidations.
+  assign sm_admit = (t4_counted_sms_q & sm_admit2_i) | (~t4_counted_sms_q & sm_admit_i);
 
   // the op in T4 was written to the replay queue after the T2 compare
   assign older_replay = t3_replay_match_q || t3_older_behind_q ||
@@ -645,10 +651,11 @@ module bxw_tagpipe
       .victim_line_i       (t3_victim_line_q),
       .older_replay_i      (older_replay),
       .mshr_live_i         (mshr_live),
+      .mshr_open_i         (!status_i.closed),
+      .mshr_read_other_i   (mshr_read_other),
       .tracker_hit_i       (t3_tracker_hit_q),
       .own_job_hit_i       (own_job_hit),
       .own_job_live_i      (own_job_live),
-      .own_job_blocked_i   (job_status_i.blocked),
       .own_job_index_i     (job_status_index_o),
       .victim_job_live_i   (victim_job_live),
       .victim_job_index_i  (victim_status_index_o),
@@ -664,7 +671,7 @@ module bxw_tagpipe
       .held_index_i        (held_index_i),
       .read_hold_ok_i      (read_hold_ok_i),
       .credit_ok_i         (credit_ok_i),
-      .sm_blocked_i        (sm_blocked_i),
+      .sm_admit_i          (sm_admit),
       .share_mode_i        (share_mode_i),
       .check_drop_i        (check_drop_i),
       .epoch_i             (epoch_i),
@@ -687,8 +694,8 @@ module bxw_tagpipe
       .job_cmd_o           (job_cmd_o),
       .cmd_valid_o         (cmd_valid_o),
       .cmd_o               (cmd_o),
-      .credit_return_o     (credit_return_o),
       .credit_take_o       (credit_take_o),
+      .refused_o           (refused_o),
       .share_update_valid_o(share_update_valid_o),
       .mark_valid_o        (mark_valid_o),
       .events_o            (events_o)
@@ -726,6 +733,15 @@ module bxw_tagpipe
     end
   end
 
+  // a frozen cycle issues no command, so this register follows every cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t4_counted_sms_q <= '0;
+    end else begin
+      t4_counted_sms_q <= job_valid_o && job_cmd_o.counted ? job_cmd_o.sms[Cfg.NumSm-1:0] : '0;
+    end
+  end
+
   // word written last cycle, missed by a read on the same edge
   always_ff @(posedge clk_i) begin
     if (t4_we_q) begin
@@ -745,7 +761,6 @@ module bxw_tagpipe
     target.mask = t3_req.mask;
     target.amo_op = t3_req.amo_op;
     target.amo_size = t3_req.amo_size;
-    target.credit = credit_take_o;
     target.pool = MaxPoolIdWidth'(pool_index_i);
   end
 
@@ -810,8 +825,10 @@ module bxw_tagpipe
     replay_op_o = t3_op_q;
     replay_op_o.src = SrcReplay;
     replay_op_o.replay_wait = replay_wait;
-    replay_op_o.fill_live = fetch || (t3_req.scope == ScopeSystem && mshr_live && !status_i.closed);
-    replay_op_o.fill_waited = t3_op_q.fill_waited || replay_op_o.fill_live;
+    replay_op_o.fill_live = fetch || (mshr_live && !status_i.closed &&
+                                      (t3_req.scope == ScopeSystem || replay_wait == WaitFill));
+    // a replay that met the open fill of its line is a secondary miss, whatever it waits for
+    replay_op_o.fill_waited = t3_op_q.fill_waited || fetch || (mshr_live && !status_i.closed);
   end
 
   assign retire_o = t3_fire && t3_ingress;

@@ -10,7 +10,6 @@ module bxw_tagpipe_decide
     localparam int unsigned TagWidth = line_tag_width(Cfg),
     localparam int unsigned JobIndexWidth = $clog2(Cfg.Jobs),
     localparam int unsigned HeldIndexWidth = $clog2(Cfg.HeldResps),
-    localparam int unsigned CreditCountWidth = 6,
     localparam int unsigned RrpvWidth = 2
 ) (
     input logic clk_i,
@@ -42,10 +41,11 @@ module bxw_tagpipe_decide
     // lookups, corrected and confirmed
     input logic                     older_replay_i,
     input logic                     mshr_live_i,
+    input logic                     mshr_open_i,
+    input logic                     mshr_read_other_i,
     input logic                     tracker_hit_i,
     input logic                     own_job_hit_i,
     input logic                     own_job_live_i,
-    input logic                     own_job_blocked_i,
     input logic [JobIndexWidth-1:0] own_job_index_i,
     input logic                     victim_job_live_i,
     input logic [JobIndexWidth-1:0] victim_job_index_i,
@@ -63,7 +63,7 @@ module bxw_tagpipe_decide
     input logic [HeldIndexWidth-1:0] held_index_i,
     input logic                      read_hold_ok_i,
     input logic                      credit_ok_i,
-    input logic [     Cfg.NumSm-1:0] sm_blocked_i,
+    input logic [     Cfg.NumSm-1:0] sm_admit_i,
 
     // region mode, filters and epoch
     input line_mode_e                  share_mode_i,
@@ -71,30 +71,30 @@ module bxw_tagpipe_decide
     input logic       [EpochWidth-1:0] epoch_i,
 
     // outcome
-    output logic                                replay_o,
-    output replay_wait_e                        replay_wait_o,
-    output logic                                append_o,
-    output logic                                allocate_o,
-    output logic                                filldone_o,
-    output logic                                targetless_o,
-    output logic                                fetch_o,
-    output logic                                through_o,
-    output logic                                through_hold_o,
-    output logic                                write_o,
-    output way_t         [        Cfg.Ways-1:0] new_word_o,
-    output logic                                wait_victim_o,
-    output logic         [   JobIndexWidth-1:0] wait_victim_job_o,
-    output logic                                wait_own_o,
-    output logic         [   JobIndexWidth-1:0] wait_own_job_o,
-    output logic                                job_valid_o,
-    output job_cmd_t                            job_cmd_o,
-    output logic                                cmd_valid_o,
-    output data_cmd_t                           cmd_o,
-    output logic         [CreditCountWidth-1:0] credit_return_o,
-    output logic                                credit_take_o,
-    output logic                                share_update_valid_o,
-    output logic                                mark_valid_o,
-    output events_t                             events_o
+    output logic                             replay_o,
+    output replay_wait_e                     replay_wait_o,
+    output logic                             append_o,
+    output logic                             allocate_o,
+    output logic                             filldone_o,
+    output logic                             targetless_o,
+    output logic                             fetch_o,
+    output logic                             through_o,
+    output logic                             through_hold_o,
+    output logic                             write_o,
+    output way_t         [     Cfg.Ways-1:0] new_word_o,
+    output logic                             wait_victim_o,
+    output logic         [JobIndexWidth-1:0] wait_victim_job_o,
+    output logic                             wait_own_o,
+    output logic         [JobIndexWidth-1:0] wait_own_job_o,
+    output logic                             job_valid_o,
+    output job_cmd_t                         job_cmd_o,
+    output logic                             cmd_valid_o,
+    output data_cmd_t                        cmd_o,
+    output logic                             credit_take_o,
+    output logic         [    Cfg.NumSm-1:0] refused_o,
+    output logic                             share_update_valid_o,
+    output logic                             mark_valid_o,
+    output events_t                          events_o
 );
 
   localparam logic [RrpvWidth-1:0] RrpvHit = 2'd0;
@@ -132,54 +132,61 @@ module bxw_tagpipe_decide
 
   // verilator lint_off UNUSEDSIGNAL
   // only some fields of the request and of the two selected ways are read
-  req_t                                req;
-  way_t                                hit_state;
-  way_t                                victim_state;
+  req_t                              req;
+  way_t                              hit_state;
+  way_t                              victim_state;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                request;
-  logic                                read;
-  logic                                write;
-  logic                                atomic;
-  logic                                system;
-  logic         [  SectorIdxWidth-1:0] sector;
-  logic         [       Cfg.NumSm-1:0] requester;
-  logic         [        TagWidth-1:0] tag;
-  logic                                sector_hit;
-  logic                                mode_open;
-  line_mode_e                          line_mode;
-  logic                                read_plain;
-  logic                                read_tracked;
-  logic                                read_hint;
-  logic                                read_drop;
-  logic         [       Cfg.NumSm-1:0] other_sharers;
-  logic                                write_create;
-  logic                                write_held;
-  logic                                held;
-  logic                                new_frame;
-  logic                                victim_dirty;
-  logic                                evict_merge;
-  logic                                evict_create;
-  logic                                resident_fill_ok;
-  logic                                frame_fill_ok;
-  logic                                fill_keep;
-  outcome_e                            outcome;
-  outcome_e                            outcome_found;
-  replay_wait_e                        wait_found;
-  logic                                credit_need;
-  logic                                sm_wait;
-  logic                                credit_wait;
-  way_t         [        Cfg.Ways-1:0] new_word;
-  logic                                word_update;
-  logic         [      SectorBits-1:0] fill_data;
-  logic         [       Cfg.NumSm-1:0] tracked_sms;
-  logic         [CreditCountWidth-1:0] fill_credits;
-  logic                                job_valid;
-  rsp_t                                response;
-  logic                                system_store;
-  logic                                system_atomic;
-  logic                                remove_create;
-  logic                                remove_dirty;
-  logic                                fill_failed;
+  logic                              request;
+  logic                              read;
+  logic                              write;
+  logic                              atomic;
+  logic                              system;
+  logic         [SectorIdxWidth-1:0] sector;
+  logic         [     Cfg.NumSm-1:0] requester;
+  logic         [      TagWidth-1:0] tag;
+  logic                              sector_hit;
+  logic                              mode_open;
+  line_mode_e                        line_mode;
+  logic                              read_plain;
+  logic                              read_tracked;
+  logic                              read_hint;
+  logic                              read_drop;
+  logic         [     Cfg.NumSm-1:0] other_sharers;
+  logic                              write_create;
+  logic                              write_held;
+  logic                              held;
+  logic                              exposable;
+  logic                              exposed_miss;
+  logic                              exposed_pending;
+  logic                              new_frame;
+  logic                              victim_dirty;
+  logic                              evict_merge;
+  logic                              evict_create;
+  logic                              resident_fill_ok;
+  logic                              frame_fill_ok;
+  logic                              fill_keep;
+  outcome_e                          outcome;
+  outcome_e                          outcome_found;
+  replay_wait_e                      wait_found;
+  logic                              store_counted;
+  logic                              remove_counted;
+  logic                              evict_counted;
+  logic         [     Cfg.NumSm-1:0] counted_sms;
+  logic         [     Cfg.NumSm-1:0] refused;
+  logic                              credit_need;
+  logic                              credit_wait;
+  way_t         [      Cfg.Ways-1:0] new_word;
+  logic                              word_update;
+  logic         [    SectorBits-1:0] fill_data;
+  logic         [     Cfg.NumSm-1:0] tracked_sms;
+  logic                              job_valid;
+  rsp_t                              response;
+  logic                              system_store;
+  logic                              system_atomic;
+  logic                              remove_create;
+  logic                              remove_job;
+  logic                              remove_dirty;
+  logic                              fill_failed;
 
   // op classes
   assign req = op_i.req;
@@ -212,6 +219,14 @@ module bxw_tagpipe_decide
   assign write_held = own_job_live_i || write_create;
   assign held = read ? own_job_live_i : write_held;
 
+  // A store or atomic that another sm could share by the time it is performed would be held as
+  // a target, which can wait neither for admission nor for a credit. It fetches the line, or
+  // waits for the pending fill, in its own sm's places instead of queueing on the miss.
+  assign exposable = request && write && !system;
+  assign exposed_miss = exposable && line_hit_i && !sector_hit && |other_sharers;
+  assign exposed_pending = exposable && mshr_open_i &&
+                           ((line_hit_i && |other_sharers) || mshr_read_other_i);
+
   // allocations
   assign new_frame = !line_hit_i;
   assign victim_dirty = new_frame && victim_state.valid && |victim_state.sector_dirty;
@@ -223,8 +238,10 @@ module bxw_tagpipe_decide
   assign system_store = request && req.kind == ReqWrite && system;
   assign system_atomic = request && atomic && system;
   assign remove_create = line_hit_i && |hit_state.sharers && !own_job_live_i;
+  assign remove_job = line_hit_i && |hit_state.sharers;
   assign remove_dirty = line_hit_i && |hit_state.sector_dirty;
-  assign fill_failed = system_store && op_i.fill_failed;
+  // a system-scope atomic is performed by memory and never needed the fill
+  assign fill_failed = request && write && !system_atomic && op_i.fill_failed;
 
   // victim fills
   assign resident_fill_ok = !hit_state.sector_valid[sector];
@@ -255,8 +272,13 @@ module bxw_tagpipe_decide
           end else if (fill_failed) begin
             outcome_found = OutcomeRespond;
           end else if (mshr_live_i) begin
-            outcome_found = append_ok_i ? OutcomeAppend : OutcomeReplay;
-            wait_found = pool_short_i ? WaitPool : WaitMshr;
+            if (exposed_pending) begin
+              outcome_found = OutcomeReplay;
+              wait_found = WaitFill;
+            end else begin
+              outcome_found = append_ok_i ? OutcomeAppend : OutcomeReplay;
+              wait_found = pool_short_i ? WaitPool : WaitMshr;
+            end
           end else if (system_atomic) begin
             outcome_found = remove_ready_i && (!remove_create || evict_job_ok_i) ? OutcomeRemove :
                                                                             OutcomeReplay;
@@ -269,7 +291,8 @@ module bxw_tagpipe_decide
               wait_found = WaitMshr;
             end
           end else if (alloc_ready_i && (!evict_create || evict_job_ok_i)) begin
-            outcome_found = system_store ? OutcomeFetch : OutcomeAllocate;
+            outcome_found = system_store || exposed_miss ? OutcomeFetch : OutcomeAllocate;
+            wait_found = exposed_miss ? WaitFill : WaitMshr;
           end else begin
             // a shared victim without an eviction job is chosen again once, with the
             // preference for lines without sharers, before the miss waits for a job
@@ -287,22 +310,37 @@ module bxw_tagpipe_decide
     end
   end
 
-  // A store or atomic takes an issue credit here when it will be held on a job or queued on a
-  // miss. It waits in the hold queue instead while its job would wait for a blocked sm, or while
-  // no credit is left.
-  assign credit_need = request && write &&
-      ((outcome_found == OutcomeAccess && write_held) || outcome_found == OutcomeAppend ||
-       (outcome_found == OutcomeAllocate && !new_frame && other_sharers != '0));
-  assign sm_wait = credit_need && ((line_hit_i && (other_sharers & sm_blocked_i) != '0) ||
-                                   (own_job_live_i && own_job_blocked_i));
+  // Counted job commands name only sms admitted for this window: a held store or atomic, the
+  // job of a removed line, and a merge into the live job of a victim. A victim is resident and
+  // not busy, so its live job can only be a store job, which is counted.
+  assign store_counted = outcome_found == OutcomeAccess && write && write_held;
+  assign remove_counted = outcome_found == OutcomeRemove && remove_job;
+  assign evict_counted = (outcome_found == OutcomeAllocate || outcome_found == OutcomeFetch) &&
+                         evict_merge;
+
+  always_comb begin
+    counted_sms = '0;
+    if (store_counted) begin
+      counted_sms = other_sharers;
+    end else if (remove_counted) begin
+      counted_sms = hit_state.sharers;
+    end else if (evict_counted) begin
+      counted_sms = victim_state.sharers;
+    end
+  end
+
+  assign refused = request ? counted_sms & ~sm_admit_i : '0;
+
+  // only a held store or atomic from the ingress takes an issue credit, once admitted
+  assign credit_need = request && store_counted;
   assign credit_wait = credit_need && !credit_ok_i;
 
   always_comb begin
     outcome = outcome_found;
     replay_wait_o = wait_found;
-    if (sm_wait) begin
+    if (refused != '0) begin
       outcome = OutcomeReplay;
-      replay_wait_o = WaitSm;
+      replay_wait_o = evict_counted ? WaitEvictJob : WaitSm;
     end else if (credit_wait) begin
       outcome = OutcomeReplay;
       replay_wait_o = WaitCredit;
@@ -311,9 +349,8 @@ module bxw_tagpipe_decide
 
   // fill-done descriptors
   always_comb begin
-    fill_data = op_i.req.data;
+    fill_data   = op_i.req.data;
     tracked_sms = '0;
-    fill_credits = '0;
     for (int unsigned slot = 0; slot < Descriptors; slot++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       fill_target_t descriptor;
@@ -326,7 +363,6 @@ module bxw_tagpipe_decide
       if (descriptor.tracked) begin
         tracked_sms = tracked_sms | (Cfg.NumSm'(1) << descriptor.sm);
       end
-      fill_credits = fill_credits + CreditCountWidth'(descriptor.valid && descriptor.credit);
       fill_data[slot*FillTargetWidth+:FillTargetWidth] = descriptor;
     end
   end
@@ -469,6 +505,7 @@ module bxw_tagpipe_decide
           job_cmd_o.create = write_create;
           job_cmd_o.index = JobIdWidth'(write_create ? job_index_i : own_job_index_i);
           job_cmd_o.store = 1'b1;
+          job_cmd_o.counted = 1'b1;
           job_cmd_o.sms = MaxSm'(other_sharers);
           job_cmd_o.hold = 1'b1;
         end
@@ -477,15 +514,17 @@ module bxw_tagpipe_decide
         if (evict_merge || evict_create) begin
           job_valid = 1'b1;
           job_cmd_o.create = evict_create;
+          job_cmd_o.counted = evict_merge;
           job_cmd_o.index = JobIdWidth'(wait_victim_job_o);
           job_cmd_o.line = victim_line_i;
           job_cmd_o.sms = MaxSm'(victim_state.sharers);
         end
       end
       OutcomeRemove: begin
-        if (remove_create || (own_job_live_i && line_hit_i && |hit_state.sharers)) begin
+        if (remove_job) begin
           job_valid = 1'b1;
           job_cmd_o.create = remove_create;
+          job_cmd_o.counted = 1'b1;
           job_cmd_o.index = JobIdWidth'(wait_own_job_o);
           job_cmd_o.sms = MaxSm'(hit_state.sharers);
         end
@@ -590,21 +629,8 @@ module bxw_tagpipe_decide
     endcase
   end
 
-  // A store or atomic that allocates with no other sharer cannot need a job when its target is
-  // performed: every later request of the line meets the mshr, the fill-done pass serves no read
-  // ahead of the first target, and the line read waits for the live job of the line. It takes no
-  // credit. Only targets carry a credit into T3, and one that is not held gives it back here.
-  assign credit_take_o = fire_i && credit_need && !sm_wait && credit_ok_i;
-
-  always_comb begin
-    credit_return_o = '0;
-    if (fire_i && op_i.op_type == OpTarget && op_i.credit && !(write && write_held)) begin
-      credit_return_o = CreditCountWidth'(1);
-    end
-    if (fire_i && outcome == OutcomeFillDone && op_i.error) begin
-      credit_return_o = fill_credits;
-    end
-  end
+  assign credit_take_o = fire_i && credit_need && refused == '0 && credit_ok_i;
+  assign refused_o = fire_i ? refused : '0;
 
   // monitor update and store filter
   assign share_update_valid_o = fire_i && access_i && outcome != OutcomeReplay &&
@@ -727,39 +753,52 @@ module bxw_tagpipe_decide
 
   store_job_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_valid_o && job_cmd_o.create && job_cmd_o.store |->
-      (op_i.credit || credit_take_o) && job_ok_i)
+    job_valid_o && job_cmd_o.create && job_cmd_o.store |-> credit_take_o && job_ok_i)
   else $error("bxw_tagpipe: store job created without its credit or a free job");
 
   held_write_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fire_i && outcome == OutcomeAccess && write && write_held |-> op_i.credit || credit_take_o)
+    fire_i && outcome == OutcomeAccess && write && write_held |-> request && credit_take_o)
   else $error("bxw_tagpipe: store or atomic held on a job without its credit");
 
-  queued_write_has_credit :
+  credit_only_for_held_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write && (append_o || (fire_i && outcome == OutcomeAllocate && line_hit_i &&
-                           other_sharers != '0)) |-> credit_take_o)
-  else $error("bxw_tagpipe: store or atomic queued on a shared line without a credit");
+    credit_take_o |-> credit_ok_i && request && write && outcome == OutcomeAccess && write_held &&
+      job_valid_o && job_cmd_o.hold)
+  else $error("bxw_tagpipe: issue credit taken by an op that is not held on a job");
 
-  requests_carry_no_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && request |-> !op_i.credit)
-  else $error("bxw_tagpipe: request reached T3 holding an issue credit");
-
-  credit_taken_only_when_left :
+  target_never_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    credit_take_o |-> credit_ok_i && request && write)
-  else $error("bxw_tagpipe: issue credit taken while none was left");
+    fire_i && op_i.op_type == OpTarget && write |-> !write_held)
+  else $error("bxw_tagpipe: store or atomic target met another sharer or a live job");
 
-  credit_never_waits_for_blocked_sm :
+  queued_write_not_exposed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    credit_take_o |-> !(line_hit_i && (other_sharers & sm_blocked_i) != '0) &&
-      !(own_job_live_i && own_job_blocked_i))
-  else $error("bxw_tagpipe: issue credit taken for a job that waits for a blocked sm");
+    request && write && !system && (append_o || (allocate_o && !targetless_o)) |->
+      !(line_hit_i && |other_sharers) && !(append_o && mshr_read_other_i))
+  else $error("bxw_tagpipe: store or atomic queued on a miss that another sm may share");
+
+  counted_job_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o && job_cmd_o.counted |->
+      job_cmd_o.sms == MaxSm'(counted_sms) && (counted_sms & ~sm_admit_i) == '0)
+  else $error("bxw_tagpipe: counted job command names an sm that was not admitted");
+
+  store_job_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o && job_cmd_o.store |-> job_cmd_o.counted)
+  else $error("bxw_tagpipe: store job command not counted");
+
+  refused_op_waits_bare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refused_o != '0 |-> replay_o && replay_wait_o inside {WaitSm, WaitEvictJob} &&
+      !credit_take_o && !job_valid_o && !cmd_valid_o && !allocate_o && !append_o)
+  else $error("bxw_tagpipe: refused op took a credit or sent a command");
 
   waiting_write_holds_no_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    replay_o && replay_wait_o inside {WaitSm, WaitCredit} |-> credit_need && !credit_take_o &&
+    replay_o && replay_wait_o inside {WaitSm, WaitCredit} |->
+      (replay_wait_o == WaitSm ? refused_o != '0 : credit_need) && !credit_take_o &&
       !job_valid_o && !cmd_valid_o)
   else $error("bxw_tagpipe: store or atomic sent back to wait took a credit or a command");
 

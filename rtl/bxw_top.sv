@@ -153,7 +153,6 @@ module bxw_top
   logic                                     tracker_cam_hit;
   logic                                     tagpipe_init_done;
   logic                                     share_init_done;
-  logic         [    CreditReturnWidth-1:0] tagpipe_credit_return;
 
   // back-invalidation
   logic         [        LineAddrWidth-1:0] job_cam_line;
@@ -198,7 +197,9 @@ module bxw_top
   rsp_t                                     held_rsp;
   logic                                     binv_credit_return;
   logic                                     binv_unblock;
-  logic         [            Cfg.NumSm-1:0] sm_blocked;
+  logic         [            Cfg.NumSm-1:0] sm_admit;
+  logic         [            Cfg.NumSm-1:0] sm_admit2;
+  logic         [            Cfg.NumSm-1:0] refused;
   logic                                     sm_unblock;
   logic                                     sm_wake;
   logic                                     low_budget;
@@ -235,10 +236,10 @@ module bxw_top
   logic         [         MaxWbIdWidth-1:0] readout_done_wb;
 
   // responses
-  logic                                     rsp_source_valid      [   RspSources];
-  logic                                     rsp_source_ready      [   RspSources];
-  logic         [            SmIdWidth-1:0] rsp_source_sm         [   RspSources];
-  rsp_t                                     rsp_source            [   RspSources];
+  logic                                     rsp_source_valid    [   RspSources];
+  logic                                     rsp_source_ready    [   RspSources];
+  logic         [            SmIdWidth-1:0] rsp_source_sm       [   RspSources];
+  rsp_t                                     rsp_source          [   RspSources];
 
   // memory side
   logic                                     ar_valid;
@@ -305,10 +306,10 @@ module bxw_top
   logic         [                     15:0] budget;
   logic         [                     15:0] window;
   logic         [                     15:0] low_mark;
-  logic                                     forced_enable         [ForcedWindows];
-  line_mode_e                               forced_mode           [ForcedWindows];
-  logic         [      RegionAddrWidth-1:0] forced_base           [ForcedWindows];
-  logic         [                      5:0] forced_size           [ForcedWindows];
+  logic                                     forced_enable       [ForcedWindows];
+  line_mode_e                               forced_mode         [ForcedWindows];
+  logic         [      RegionAddrWidth-1:0] forced_base         [ForcedWindows];
+  logic         [                      5:0] forced_size         [ForcedWindows];
   logic                                     epoch_advance;
 
   // reset release
@@ -370,7 +371,6 @@ module bxw_top
       .replay_op_o          (replay_op),
       .retire_o             (retire),
       .unblock_o            (tagpipe_unblock),
-      .credit_return_o      (tagpipe_credit_return),
       .credit_take_o        (credit_take),
       .credit_ok_i          (credit_ok),
       .fill_end_o           (fill_end),
@@ -426,7 +426,9 @@ module bxw_top
       .evict_job_ok_i       (evict_job_ok),
       .held_index_i         (held_index[HeldIndexWidth-1:0]),
       .read_hold_ok_i       (read_hold_ok),
-      .sm_blocked_i         (sm_blocked),
+      .sm_admit_i           (sm_admit),
+      .sm_admit2_i          (sm_admit2),
+      .refused_o            (refused),
       .job_valid_o          (job_valid),
       .job_cmd_o            (job_cmd),
       .jobdone_valid_i      (jobdone_valid),
@@ -455,10 +457,9 @@ module bxw_top
   // replays wait for a freed resource or for an older replay of their line
   assign unblock = mshr_unblock || tagpipe_unblock || binv_unblock;
 
-  // A store that waits to merge into a job of a blocked sm may go once that job has sent its
-  // invalidations and died, while the sm itself stays blocked by its other jobs.
+  // hold queue wakes and credit returns
   assign sm_wake = sm_unblock || job_done_valid;
-  assign credit_return = tagpipe_credit_return + CreditReturnWidth'(binv_credit_return);
+  assign credit_return = CreditReturnWidth'(binv_credit_return);
 
   // invalidation jobs, credits, budgets and held responses
   bxw_binv #(
@@ -503,7 +504,9 @@ module bxw_top
       .rsp_ready_i          (rsp_source_ready[1]),
       .credit_return_o      (binv_credit_return),
       .unblock_o            (binv_unblock),
-      .sm_blocked_o         (sm_blocked),
+      .sm_admit_o           (sm_admit),
+      .sm_admit2_o          (sm_admit2),
+      .refused_i            (refused),
       .sm_unblock_o         (sm_unblock),
       .inv_valid_o          (inv_valid_o),
       .inv_o                (inv_o),

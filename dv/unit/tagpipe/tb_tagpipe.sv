@@ -40,10 +40,11 @@ module tb_tagpipe;
   op_t replay_op;
   logic retire;
   logic unblock;
-  logic [5:0] credit_return;
   logic credit_take;
   logic credit_ok;
-  logic [Cfg.NumSm-1:0] sm_blocked;
+  logic [Cfg.NumSm-1:0] sm_admit;
+  logic [Cfg.NumSm-1:0] sm_admit2;
+  logic [Cfg.NumSm-1:0] refused;
   logic fill_end;
   logic fill_error;
   logic [LineAddrWidth-1:0] fill_end_line;
@@ -136,7 +137,6 @@ module tb_tagpipe;
       .replay_op_o          (replay_op),
       .retire_o             (retire),
       .unblock_o            (unblock),
-      .credit_return_o      (credit_return),
       .credit_take_o        (credit_take),
       .credit_ok_i          (credit_ok),
       .fill_end_o           (fill_end),
@@ -189,7 +189,9 @@ module tb_tagpipe;
       .evict_job_ok_i       (evict_job_ok),
       .held_index_i         (held_index),
       .read_hold_ok_i       (read_hold_ok),
-      .sm_blocked_i         (sm_blocked),
+      .sm_admit_i           (sm_admit),
+      .sm_admit2_i          (sm_admit2),
+      .refused_o            (refused),
       .job_valid_o          (job_valid),
       .job_cmd_o            (job_cmd),
       .share_lookup_valid_o (share_lookup_valid),
@@ -249,6 +251,9 @@ module tb_tagpipe;
   bit m_wait_own[Cfg.Mshrs];
   int m_wait_own_job[Cfg.Mshrs];
   bit m_atomic[Cfg.Mshrs];
+  bit m_read_any[Cfg.Mshrs];
+  bit m_read_many[Cfg.Mshrs];
+  logic [SmIdWidth-1:0] m_read_sm[Cfg.Mshrs];
   op_t m_targets[Cfg.Mshrs][$];
   op_t m_remaining[Cfg.Mshrs][$];
   bit fills_paused;
@@ -262,7 +267,6 @@ module tb_tagpipe;
   longint j_done_at[Cfg.Jobs];
   longint j_free_at[Cfg.Jobs];
   int j_holders[Cfg.Jobs];
-  bit j_blocked[Cfg.Jobs];
   bit jobs_auto;
   op_t jobdone_queue[$];
 
@@ -322,14 +326,20 @@ module tb_tagpipe;
   bit evict_knob;
   bit alloc_knob;
   bit replays_parked;
-  int replay_reasons[8];
+  logic [Cfg.NumSm-1:0] admit_knob;
+  logic [Cfg.NumSm-1:0] admit2_knob;
+  bit credit_knob;
+  bit freeze_off;
+  // sms of the counted job command of the last cycle, and the admission that applies now
+  logic [Cfg.NumSm-1:0] counted_last;
+  logic [Cfg.NumSm-1:0] admit_now;
+  int replay_reasons[9];
   int ops_left;
   int errors;
   int checks;
   int issued;
   int answered;
   int credits_taken;
-  int credits_back;
   int credits_released;
   int replays_seen;
   int allocs_seen;
@@ -359,6 +369,15 @@ module tb_tagpipe;
   int removes_dirty;
   int removes_shared;
   int waited_hits;
+  int exposed_fetches;
+  int pending_waits;
+  int queued_writes;
+  int failed_nonsystem;
+  int refused_stores;
+  int refused_removes;
+  int refused_merges;
+  int refused_second;
+  int target_writes;
   int tracked_descriptors;
   int hinted_descriptors;
   logic [SeqWidth-1:0] next_seq;
@@ -380,10 +399,11 @@ module tb_tagpipe;
     op_t                       replay_op;
     logic                      retire;
     logic                      unblock;
-    logic [5:0]                credit;
     logic                      credit_take;
     logic                      credit_ok;
-    logic [Cfg.NumSm-1:0]      sm_blocked;
+    logic [Cfg.NumSm-1:0]      sm_admit;
+    logic [Cfg.NumSm-1:0]      sm_admit2;
+    logic [Cfg.NumSm-1:0]      refused;
     logic                      fill_end;
     logic                      fill_error;
     logic [LineAddrWidth-1:0]  fill_end_line;
@@ -490,6 +510,9 @@ module tb_tagpipe;
     status.closed = m_closed[status_index];
     status.full   = m_count[status_index] >= Cfg.Targets;
     status.line   = m_line[status_index];
+    status.read_any = m_read_any[status_index];
+    status.read_many = m_read_many[status_index];
+    status.read_sm = m_read_sm[status_index];
   end
 
   always_comb begin
@@ -522,7 +545,6 @@ module tb_tagpipe;
   always_comb begin
     job_status = '0;
     job_status.live = j_live[job_status_index];
-    job_status.blocked = j_live[job_status_index] && j_blocked[job_status_index];
     job_status.line = j_line[job_status_index];
     victim_status = '0;
     victim_status.live = j_live[victim_status_index];
@@ -557,6 +579,27 @@ module tb_tagpipe;
       if (model[set][w].valid && model[set][w].line == line) return w;
     end
     return -1;
+  endfunction
+
+  // read targets of an mshr stand-in, of any scope, the allocating one included
+  task automatic add_target(int index, op_t op);
+    m_targets[index].push_back(op);
+    if (op.req.kind == ReqRead) begin
+      if (m_read_any[index] && m_read_sm[index] != op.req.sm) m_read_many[index] = 1'b1;
+      if (!m_read_any[index]) m_read_sm[index] = op.req.sm;
+      m_read_any[index] = 1'b1;
+    end
+  endtask
+
+  task automatic clear_targets(int index);
+    m_targets[index].delete();
+    m_read_any[index] = 1'b0;
+    m_read_many[index] = 1'b0;
+    m_read_sm[index] = '0;
+  endtask
+
+  function automatic bit read_of_other(int index, logic [SmIdWidth-1:0] sm);
+    return m_read_any[index] && (m_read_many[index] || m_read_sm[index] != sm);
   endfunction
 
   function automatic int find_mshr(logic [LineAddrWidth-1:0] line);
@@ -834,7 +877,6 @@ module tb_tagpipe;
         descriptor.sm = m_targets[index][t].req.sm;
         descriptor.tag = m_targets[index][t].req.tag;
         descriptor.sector = m_targets[index][t].req.addr[LineOffsetWidth-1:ByteIdxWidth];
-        descriptor.credit = m_targets[index][t].credit;
         descriptor.system = m_targets[index][t].req.scope == ScopeSystem;
         descriptor.tracked = $urandom_range(1);
         descriptor.hint = $urandom_range(1);
@@ -873,8 +915,6 @@ module tb_tagpipe;
     j_set[index] = set;
     j_done_at[index] = cycle + $urandom_range(2, 60);
     j_holders[index] = holders;
-    // some jobs wait for an sm that is out of tokens or link credits
-    j_blocked[index] = !(strict || directed) && $urandom_range(3) == 0;
   endtask
 
   task automatic job_finish(int index, bit send_done);
@@ -931,25 +971,33 @@ module tb_tagpipe;
   endfunction
 
   task automatic expect_job(string name, bit create, int index, logic [LineAddrWidth-1:0] line,
-                            bit store, logic [Cfg.NumSm-1:0] sms, bit hold, bit hold_read);
+                            bit store, bit counted, logic [Cfg.NumSm-1:0] sms, bit hold,
+                            bit hold_read);
     expect_true(
         s.job_valid && s.job_cmd.create == create && int'(s.job_cmd.index) == index &&
                     s.job_cmd.line == line && s.job_cmd.set == MaxSetIdWidth'(set_hash(
         Cfg, line
-        )) && s.job_cmd.store == store && s.job_cmd.sms == MaxSm'(sms) && s.job_cmd.hold == hold &&
+        )) && s.job_cmd.store == store && s.job_cmd.counted == counted &&
+            s.job_cmd.sms == MaxSm'(sms) && s.job_cmd.hold == hold &&
             s.job_cmd.hold_read == hold_read &&
             (!hold || s.job_cmd.held == MaxHeldIdWidth'(s.held_index)),
         $sformatf(
-        "%s: job command %p, expected create %0d index %0d store %0d sms %0h hold %0d/%0d",
+        "%s: job command %p, expected create %0d index %0d store %0d counted %0d sms %0h hold %0d/%0d",
         name,
         s.job_cmd,
         create,
         index,
         store,
+        counted,
         sms,
         hold,
         hold_read
         ));
+    // a counted command names only sms admitted in its cycle
+    if (counted) begin
+      expect_true((sms & ~admit_now) == '0, $sformatf(
+                  "%s: counted job names sms %0h, admitted %0h", name, sms, admit_now));
+    end
   endtask
 
   task automatic age_set(logic [SetWidth-1:0] set, int chosen);
@@ -974,6 +1022,8 @@ module tb_tagpipe;
     bit through_store;
     bit open;
     bit held;
+    bit held_write;
+    bit credit;
     bit tracked;
     bit hint;
     int job;
@@ -1014,18 +1064,17 @@ module tb_tagpipe;
     expect_true(!s.alloc_valid && !s.append_valid && !s.replay_valid, {name, ": access only"});
 
     others = model[set][way].sharers & ~requester;
-    // a request takes its credit here exactly when it is held on a job
-    if (request) begin
-      op.credit = write && (job >= 0 || others != '0);
-      expect_true(s.credit_take == op.credit, {name, ": credit taken"});
-    end else begin
-      expect_true(!s.credit_take, {name, ": credit taken by a target"});
-    end
+    held_write = write && (job >= 0 || others != '0);
+    // a request takes its credit here exactly when it is held on a job, and a store or atomic
+    // target never meets another sharer or a live job
+    credit = request && held_write;
+    expect_true(s.credit_take == credit, {name, ": credit taken"});
+    expect_true(request || !held_write, {name, ": store or atomic target held on a job"});
     if (read) begin
       tracked = 1'b0;
       hint = 1'b0;
       if (job >= 0) begin
-        expect_job(name, 1'b0, job, op.line, 1'b0, '0, 1'b1, 1'b1);
+        expect_job(name, 1'b0, job, op.line, 1'b0, 1'b0, '0, 1'b1, 1'b1);
         held = 1'b1;
         held_reads_seen++;
       end else begin
@@ -1049,15 +1098,15 @@ module tb_tagpipe;
     end else begin
       expect_true(!s.cmd.rsp.tracked && !s.cmd.rsp.hint, {name, ": store response flags"});
       if (job >= 0) begin
-        expect_job(name, 1'b0, job, op.line, 1'b1, others, 1'b1, 1'b0);
+        expect_job(name, 1'b0, job, op.line, 1'b1, 1'b1, others, 1'b1, 1'b0);
         held = 1'b1;
-        j_holders[job] += int'(op.credit);
+        j_holders[job] += int'(credit);
         merges_seen++;
       end else if (others != '0) begin
         expect_true(s.job_ok, {name, ": store job without an offer"});
-        expect_job(name, 1'b1, int'(s.job_index), op.line, 1'b1, others, 1'b1, 1'b0);
+        expect_job(name, 1'b1, int'(s.job_index), op.line, 1'b1, 1'b1, others, 1'b1, 1'b0);
         held = 1'b1;
-        job_create(int'(s.job_index), op.line, set, 1'b1, int'(op.credit), name);
+        job_create(int'(s.job_index), op.line, set, 1'b1, int'(credit), name);
         store_jobs_seen++;
       end else begin
         expect_true(!s.job_valid, {name, ": job command on an unshared store"});
@@ -1065,6 +1114,7 @@ module tb_tagpipe;
       end
       expect_true(s.mark_valid && s.mark_line == op.line, {name, ": filter mark"});
       if (held) held_writes_seen++;
+      if (!request) target_writes++;
       if (atomic) atomics_seen++;
     end
     expect_true(s.cmd.hold == held && (!held || s.cmd.held == MaxHeldIdWidth'(s.held_index)), {
@@ -1087,7 +1137,6 @@ module tb_tagpipe;
       tracker_add(op.line, longint'($urandom_range(5, 60)));
       throughs_seen++;
     end
-    expect_true(s.credit == 6'(op.credit && !(write && held)), {name, ": credit"});
 
     if (tracked) tracked_seen++;
     if (hint) hinted_seen++;
@@ -1157,7 +1206,7 @@ module tb_tagpipe;
         {name, ": fill response"});
     expect_true(
         !s.job_valid && !s.mark_valid && !s.update_valid && !s.alloc_valid &&
-                    !s.append_valid && !s.replay_valid && s.credit == 6'(op.credit),
+                    !s.append_valid && !s.replay_valid && !s.credit_take,
         {name, ": fill side effects"});
     expect_true(s.events.victim_kept == kept && s.events.victim_dropped == !kept, {
                 name, ": fill events"});
@@ -1229,7 +1278,11 @@ module tb_tagpipe;
     bit system_store;
     bit system_atomic;
     bit fetch;
-    bit alloc_credit;
+    bit exposable;
+    bit exposed_miss;
+    bit exposed_pending;
+    bit failed_write;
+    logic [Cfg.NumSm-1:0] others;
     string name;
     op = flight.op;
     set = op.set[SetWidth-1:0];
@@ -1243,8 +1296,17 @@ module tb_tagpipe;
     way = find_way(set, op.line);
     index = find_mshr(op.line);
     job = live_job(op.line);
+    others = way >= 0 ? model[set][way].sharers & ~sm_bit(op.req.sm) : '0;
+    // a store or atomic that another sm may share when it is performed is never queued on a miss
+    exposable = write && !system;
+    exposed_miss = exposable && index < 0 && way >= 0 && !model[set][way].sector_valid[sector] &&
+        others != '0;
+    exposed_pending = exposable && index >= 0 && !m_closed[index] &&
+        (others != '0 || read_of_other(index, op.req.sm));
+    failed_write = write && !system_atomic && op.fill_failed;
     $sformat(name, "seq %0h line %0h %s", op.seq, op.line, op.req.kind.name());
     expect_true(s.retire, {name, ": no retire"});
+    expect_true(s.replay_valid && !fetch || s.refused == '0, {name, ": sms refused"});
     expect_true(s.share_mode == mode_of(op.line), {name, ": region mode of another op"});
 
     if (!bad && op.req.kind == ReqVictimFill) begin
@@ -1259,9 +1321,8 @@ module tb_tagpipe;
       expect_true(s.cmd.rsp.kind == response_kind(op.req.kind
                   ) && s.cmd.rsp.tag == op.req.tag && s.cmd.sm == op.req.sm, {
                   name, ": respond fields"});
-      expect_true(s.credit == 6'(op.credit), {name, ": credit on respond"});
       expect_true(
-          !s.alloc_valid && !s.append_valid && !s.replay_valid && !s.job_valid &&
+          !s.alloc_valid && !s.append_valid && !s.replay_valid && !s.job_valid && !s.credit_take &&
                       !s.mark_valid && !s.update_valid && !s.events.victim_dropped,
           {name, ": respond only"});
       answered++;
@@ -1291,24 +1352,25 @@ module tb_tagpipe;
       bit pool_cause;
       bit hold_cause;
       bit evict_cause;
-      bit credit_need;
-      bit sm_cause;
+      bit merge_refusal;
+      bit remove_blocked;
+      bit store_held;
       bit credit_cause;
-      logic [Cfg.NumSm-1:0] others;
+      logic [Cfg.NumSm-1:0] refusal;
       replay_wait_e reason;
       reason = s.replay_op.replay_wait;
-      others = way >= 0 ? model[set][way].sharers & ~sm_bit(op.req.sm) : '0;
-      // stores held on a job or queued on a miss of a shared line need a credit
-      credit_need = write && !system_atomic &&
-          (index >= 0 || (way >= 0 && model[set][way].sector_valid[sector] && (job >= 0 || others != '0)) ||
-           (way >= 0 && !model[set][way].sector_valid[sector] && others != '0));
-      sm_cause = credit_need && ((others & s.sm_blocked) != '0 || (job >= 0 && j_blocked[job]));
-      credit_cause = credit_need && !s.credit_ok;
+      // a store or atomic held on a job, and a line removed by a system-scope atomic, need the
+      // admission of every sm that the job adds
+      store_held = write && !system_atomic && index < 0 && way >= 0 &&
+          model[set][way].sector_valid[sector] && (job >= 0 || others != '0) &&
+          !(system_store && !(s.wb_ok && s.tracker_ok));
+      refusal = '0;
       order_cause = line_queued(op) || order_allowed;
       mshr_cause = frame_allowed;
       pool_cause = 1'b0;
       hold_cause = 1'b0;
       evict_cause = 1'b0;
+      merge_refusal = 1'b0;
       if (index >= 0) begin
         mshr_cause |= m_closed[index] || m_count[index] >= Cfg.Targets ||
             (write && !s.pool_ok) || op.req.scope == ScopeSystem;
@@ -1316,15 +1378,19 @@ module tb_tagpipe;
         pool_cause = write && !s.pool_ok && !m_closed[index] && m_count[index] < Cfg.Targets &&
             op.req.scope != ScopeSystem;
       end else if (system_atomic) begin
-        mshr_cause |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok || !s.system_ok;
+        remove_blocked = (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok || !s.system_ok;
         if (way >= 0) begin
-          mshr_cause |= model[set][way].busy ||
+          remove_blocked |= model[set][way].busy ||
               (|model[set][way].sector_dirty && !(s.wb_ok && s.tracker_ok)) ||
-              (model[set][way].sharers != '0 && job < 0 && !s.evict_job_ok);
+              (model[set][way].sharers != '0 && job < 0 &&
+               (!s.evict_job_ok || (op.src == SrcNew && s.evict_waiting)));
+          if (!remove_blocked) refusal = model[set][way].sharers & ~admit_now;
         end
+        mshr_cause |= remove_blocked;
       end else if (way >= 0 && model[set][way].sector_valid[sector]) begin
         hold_cause = op.req.kind == ReqRead && job >= 0 && !s.read_hold_ok;
         mshr_cause |= system_store && !(s.wb_ok && s.tracker_ok);
+        if (store_held) refusal = others & ~admit_now;
       end else begin
         mshr_cause |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok ||
             (write && !s.pool_ok);
@@ -1338,6 +1404,7 @@ module tb_tagpipe;
           for (int w = 0; w < Cfg.Ways && victim >= 0; w++) begin
             bit candidate;
             bit evicts;
+            bit merges;
             if (strict || directed || !model[set][victim].valid) begin
               candidate = w == victim;
             end else begin
@@ -1345,74 +1412,97 @@ module tb_tagpipe;
             end
             evicts = model[set][w].valid && model[set][w].sharers != '0 &&
                 live_job(model[set][w].line) < 0;
+            merges = model[set][w].valid && live_job(model[set][w].line) >= 0;
             if (candidate) begin
               mshr_cause |= !(s.wb_ok && s.tracker_ok) && model[set][w].valid &&
                   |model[set][w].sector_dirty;
               // a new request leaves eviction jobs to the replays that wait for one
               evict_cause |= evicts && (!s.evict_job_ok || (op.src == SrcNew && s.evict_waiting));
+              // the live job of a victim is a store job, so its merge is counted
+              merge_refusal |= merges && s.refused != '0 &&
+                  s.refused == (model[set][w].sharers & ~admit_now);
             end
           end
         end
       end
+      credit_cause = store_held && refusal == '0 && !s.credit_ok;
       unique case (reason)
         WaitOrder:    needed = order_cause;
         WaitReadHold: needed = hold_cause;
-        WaitEvictJob: needed = evict_cause;
+        WaitEvictJob: needed = s.refused != '0 ? merge_refusal : evict_cause;
         WaitVictim:   needed = evict_cause && !(op.src == SrcReplay && op.replay_wait == WaitVictim);
         WaitPool:     needed = pool_cause;
-        WaitSm:       needed = sm_cause;
-        WaitCredit:   needed = credit_cause && !sm_cause;
+        WaitSm:       needed = refusal != '0 && s.refused == refusal;
+        WaitCredit:   needed = credit_cause;
+        WaitFill:     needed = exposed_pending || (fetch && exposed_miss);
         default:      needed = mshr_cause && !pool_cause;
       endcase
       expect_true(needed || fetch, $sformatf(
                   "%s: replay for %s without that cause", name, reason.name()));
+      expect_true(reason inside {WaitSm, WaitEvictJob} || s.refused == '0, $sformatf(
+                  "%s: sms %0h refused on a replay for %s", name, s.refused, reason.name()));
       expect_true(!line_queued(op) || reason == WaitOrder, {
                   name, ": replay behind an older one of its line not marked as order"});
+      expect_true(!exposed_pending || reason inside {WaitOrder, WaitFill}, {
+                  name, ": store or atomic that met a shared pending miss did not wait for it"});
       replay_reasons[reason]++;
+      if (reason == WaitSm) begin
+        if (system_atomic) refused_removes++;
+        else refused_stores++;
+        if ((s.refused & counted_last & s.sm_admit) != '0) refused_second++;
+      end
+      if (reason == WaitEvictJob && s.refused != '0) refused_merges++;
+      if (reason == WaitFill && !fetch) pending_waits++;
       expect_true(
           s.replay_op.seq == op.seq && s.replay_op.line == op.line && s.replay_op.src == SrcReplay,
           {name, ": replay op"});
-      // a system-scope request that waits for a fill is counted as a miss when performed
-      expect_true(s.replay_op.fill_live == (fetch || (system && index >= 0 && !m_closed[index])),
+      // an op that met the open fill of its line is counted as a miss when performed
+      expect_true(s.replay_op.fill_live == (fetch || (index >= 0 && !m_closed[index] &&
+                                                      (system || reason == WaitFill))),
                   {name, ": replay op live fill"});
-      expect_true(s.replay_op.fill_waited == (op.fill_waited || s.replay_op.fill_live),
+      expect_true(s.replay_op.fill_waited == (op.fill_waited || fetch ||
+                                               (index >= 0 && !m_closed[index])),
                   {name, ": replay op fill wait"});
       expect_true(s.replay_op.fill_failed == op.fill_failed, {name, ": replay op fill failure"});
-      expect_true(!(system_store && op.fill_failed) || reason == WaitOrder, {
+      expect_true(!failed_write || reason == WaitOrder, {
                   name, ": store of a failed fill replayed for a resource"});
       replays.push_back('{op: s.replay_op, ready: cycle + $urandom_range(3, 12)});
       replays_seen++;
       if (!fetch) begin
         expect_true(needed, {name, ": replay without a cause"});
         expect_true(
-            !s.cmd_valid && !s.alloc_valid && !s.append_valid && s.credit == 0 &&
-                        !s.credit_take && !s.events.hit && !s.events.miss && !s.job_valid &&
+            !s.cmd_valid && !s.alloc_valid && !s.append_valid && !s.credit_take &&
+                        !s.events.hit && !s.events.miss && !s.job_valid &&
                         !s.mark_valid && !s.update_valid && !s.through_valid,
             {name, ": replay only"});
         return;
       end
 
-      // a system-scope store that misses fetches its line and is replayed until it hits
-      expect_true(system_store && index < 0 && !(way >= 0 && model[set][way].sector_valid[sector]),
+      // a system-scope store that misses fetches its line and is replayed until it hits, and so
+      // does a store or atomic that misses a line that another sm shares
+      expect_true((system_store || exposed_miss) && index < 0 &&
+                  !(way >= 0 && model[set][way].sector_valid[sector]),
                   {name, ": allocation together with a replay"});
+      expect_true(reason == (system_store ? WaitMshr : WaitFill), {name, ": wait of a fetch"});
       fetches_seen++;
+      if (exposed_miss) exposed_fetches++;
     end
 
     expect_true(!line_queued(op), {name, ": passed an older replay of its line"});
 
     // answered with a bus error, performed nowhere
-    if (system_store && op.fill_failed) begin
+    if (failed_write) begin
       expect_true(s.cmd_valid && s.cmd.cmd == DataRespond && !s.cmd.hold, {
                   name, ": expected a respond command for a failed fill"});
       expect_true(
-          s.cmd.rsp.status == StatusBusError && s.cmd.rsp.kind == RspWriteAck &&
+          s.cmd.rsp.status == StatusBusError && s.cmd.rsp.kind == response_kind(op.req.kind) &&
                       s.cmd.rsp.tag == op.req.tag && s.cmd.sm == op.req.sm,
           {name, ": response to a failed fill"});
-      expect_true(s.credit == 6'(op.credit), {name, ": credit on a failed fill"});
       expect_true(
           !s.alloc_valid && !s.append_valid && !s.job_valid && !s.mark_valid && !s.update_valid &&
-              !s.through_valid && s.events.miss && !s.events.hit,
+              !s.through_valid && !s.credit_take && s.events.miss && !s.events.hit,
           {name, ": a store of a failed fill performed"});
+      if (!system_store) failed_nonsystem++;
       fill_failed_answered++;
       answered++;
       return;
@@ -1422,25 +1512,23 @@ module tb_tagpipe;
     expect_true(!s.through_valid || (way >= 0 && system_store), {name, ": write-through"});
 
     if (index >= 0) begin
+      expect_true(!exposed_pending, {name, ": appended to a miss that another sm may share"});
       expect_true(s.append_valid && s.append.mshr == MaxMshrIdWidth'(index), {
                   name, ": expected append"});
-      // a queued store keeps a credit until its target is performed
-      op.credit = write;
-      expect_true(s.credit_take == write, {name, ": credit taken on append"});
       expect_true(
           s.append.store_data == write && (!write || s.append.data == op.req.data) &&
                   s.append.target.tag == op.req.tag && s.append.target.sm == op.req.sm &&
-                  s.append.target.sector == sector && s.append.target.credit == op.credit &&
-                  s.append.target.kind == op.req.kind,
+                  s.append.target.sector == sector && s.append.target.kind == op.req.kind,
           {name, ": append fields"});
       expect_true(
-          s.events.miss && !s.events.hit && s.credit == 0 && !s.cmd_valid &&
+          s.events.miss && !s.events.hit && !s.credit_take && !s.cmd_valid &&
                       !s.job_valid && !s.mark_valid,
           {name, ": append events"});
+      if (write) queued_writes++;
       if (way >= 0 && model[set][way].sharers == '0 && job < 0) begin
         model[set][way].mode = mode_of(op.line);
       end
-      m_targets[index].push_back(op);
+      add_target(index, op);
       m_count[index]++;
       appends_seen++;
       return;
@@ -1464,22 +1552,18 @@ module tb_tagpipe;
 
     expect_true(s.alloc_valid && alloc_index_matches(), {name, ": expected allocation"});
     if (!s.alloc_valid) return;
-    // a store or atomic that allocates takes a credit only when the line has another sharer
-    alloc_credit = !fetch && write && way >= 0 &&
-        (model[set][way].sharers & ~(Cfg.NumSm'(1) << op.req.sm)) != '0;
+    expect_true(fetch || !exposed_miss, {name, ": allocated for a line that another sm shares"});
     expect_true(op.src != SrcNew || !s.replay_waiting, {
                 name, ": new request allocated while a replay waits for an mshr"});
     expect_true(
         s.alloc.line == op.line && s.alloc.store_data == (write && !fetch) &&
                 (!write || fetch || s.alloc.data == op.req.data) &&
                 s.alloc.target.tag == op.req.tag && s.alloc.target.sector == sector &&
-                s.alloc.target.credit == alloc_credit &&
                 s.alloc.target.kind == op.req.kind &&
                 s.alloc.targetless == fetch && !s.alloc.system_atomic,
         {name, ": allocation fields"});
-    expect_true(s.events.miss == !fetch && !s.events.hit && s.credit == 0 &&
-                s.credit_take == alloc_credit && !s.mark_valid, {name, ": miss events"});
-    op.credit = alloc_credit;
+    expect_true(s.events.miss == !fetch && !s.events.hit && !s.credit_take && !s.mark_valid, {
+                name, ": miss events"});
     expect_true(s.alloc.wait_own == (job >= 0) && (job < 0 || int'(s.alloc.wait_own_job) == job), {
                 name, ": wait for the own line"});
     if (job >= 0) own_waits_seen++;
@@ -1537,7 +1621,7 @@ module tb_tagpipe;
       // sharers of the victim go into a job of its line
       victim_job = model[set][chosen].valid ? live_job(model[set][chosen].line) : -1;
       if (victim_job >= 0) begin
-        expect_job(name, 1'b0, victim_job, model[set][chosen].line, 1'b0,
+        expect_job(name, 1'b0, victim_job, model[set][chosen].line, 1'b0, 1'b1,
                    model[set][chosen].sharers, 1'b0, 1'b0);
         expect_true(s.alloc.wait_victim && int'(s.alloc.wait_victim_job) == victim_job, {
                     name, ": wait for the victim job"});
@@ -1546,7 +1630,7 @@ module tb_tagpipe;
         expect_true(s.evict_job_ok, {name, ": eviction job without an offer"});
         expect_true(op.src != SrcNew || !s.evict_waiting, {
                     name, ": new request took an eviction job while a replay waits for one"});
-        expect_job(name, 1'b1, int'(s.job_index), model[set][chosen].line, 1'b0,
+        expect_job(name, 1'b1, int'(s.job_index), model[set][chosen].line, 1'b0, 1'b0,
                    model[set][chosen].sharers, 1'b0, 1'b0);
         expect_true(s.alloc.wait_victim && s.alloc.wait_victim_job == JobIdWidth'(s.job_index), {
                     name, ": wait for the eviction job"});
@@ -1585,11 +1669,11 @@ module tb_tagpipe;
     m_wait_own[index] = s.alloc.wait_own;
     m_wait_own_job[index] = int'(s.alloc.wait_own_job);
     m_atomic[index] = 1'b0;
-    m_targets[index].delete();
+    clear_targets(index);
     if (fetch) begin
       m_count[index] = 0;
     end else begin
-      m_targets[index].push_back(op);
+      add_target(index, op);
       m_count[index] = 1;
     end
     allocs_seen++;
@@ -1623,7 +1707,7 @@ module tb_tagpipe;
         $sformatf("%s: atomic allocation %p", name, s.alloc));
     expect_true(
         !s.append_valid && !s.replay_valid && !s.through_valid && !s.events.hit &&
-            !s.events.miss && s.credit == 6'(op.credit) && s.mark_valid && s.mark_line == op.line,
+            !s.events.miss && !s.credit_take && s.mark_valid && s.mark_line == op.line,
         {name, ": atomic side effects"});
 
     // dirty sectors are read out for a write-back of the line
@@ -1645,11 +1729,11 @@ module tb_tagpipe;
     // every sharer, the requester included, goes into a job of the line
     wait_job = job;
     if (sharers != '0 && job >= 0) begin
-      expect_job(name, 1'b0, job, op.line, 1'b0, sharers, 1'b0, 1'b0);
+      expect_job(name, 1'b0, job, op.line, 1'b0, 1'b1, sharers, 1'b0, 1'b0);
       removes_shared++;
     end else if (sharers != '0) begin
       expect_true(s.evict_job_ok, {name, ": atomic job without an offer"});
-      expect_job(name, 1'b1, int'(s.job_index), op.line, 1'b0, sharers, 1'b0, 1'b0);
+      expect_job(name, 1'b1, int'(s.job_index), op.line, 1'b0, 1'b1, sharers, 1'b0, 1'b0);
       job_create(int'(s.job_index), op.line, set, 1'b0, 0, name);
       wait_job = int'(s.job_index);
       removes_shared++;
@@ -1687,7 +1771,7 @@ module tb_tagpipe;
     m_wait_victim[index] = 1'b0;
     m_wait_own[index] = s.alloc.wait_own;
     m_wait_own_job[index] = int'(s.alloc.wait_own_job);
-    m_targets[index].delete();
+    clear_targets(index);
     m_count[index] = 0;
     removes_seen++;
   endtask
@@ -1710,14 +1794,13 @@ module tb_tagpipe;
         name, ": ingress outputs"});
     expect_true(s.free_valid == op.last && (!op.last || s.free_index == MshrIdWidth'(index)), {
                 name, ": free"});
-    expect_true(!s.events.hit && !s.events.miss, {name, ": events"});
+    expect_true(!s.events.hit && !s.events.miss && s.refused == '0 && !s.credit_take, {
+                name, ": events, credit and refusal"});
     if (op.op_type == OpFillDone) begin
       logic [SectorBits-1:0] expected;
       logic [Cfg.NumSm-1:0] tracked_sms;
-      int credits;
       expected = op.req.data;
       tracked_sms = '0;
-      credits = 0;
       for (int slot = 0; slot < Descriptors; slot++) begin
         fill_target_t descriptor;
         bit served;
@@ -1731,7 +1814,6 @@ module tb_tagpipe;
           tracked_descriptors++;
         end
         if (descriptor.hint) hinted_descriptors++;
-        if (descriptor.valid && descriptor.credit) credits++;
         expected[slot*FillTargetWidth+:FillTargetWidth] = descriptor;
       end
       expect_true(s.filldone_valid && s.filldone_index == MshrIdWidth'(index), {name, ": fill-done"
@@ -1743,7 +1825,6 @@ module tb_tagpipe;
       expect_true(s.cmd.data == expected, {name, ": fill-done descriptors"});
       expect_true(live_job(op.line) < 0, {name, ": fill-done with a live job"});
       expect_true(!s.job_valid && !s.mark_valid, {name, ": fill-done side effects"});
-      expect_true(s.credit == (op.error ? 6'(credits) : 6'd0), {name, ": credit"});
       expect_true(s.fill_end && s.fill_error == op.error && s.fill_end_line == op.line, {
                   name, ": fill end and its line"});
       answered += descriptor_count(op.req.data);
@@ -1778,7 +1859,8 @@ module tb_tagpipe;
     expect_true(
         !s.retire && !s.replay_valid && !s.alloc_valid && !s.append_valid &&
                     !s.cmd_valid && !s.job_valid && !s.filldone_valid && !s.free_valid &&
-                    s.credit == 0 && !s.mark_valid && !s.update_valid && s.events == '0,
+                    !s.credit_take && s.refused == '0 && !s.mark_valid && !s.update_valid &&
+                    s.events == '0,
         $sformatf("job-done op line %0h: outputs", op.line));
     if (way >= 0 && model[set][way].inv_pending) begin
       if (live_job(op.line) < 0) begin
@@ -1797,6 +1879,7 @@ module tb_tagpipe;
 
     // a replayed op that is not sent back again releases the queue a cycle later
     expect_true(s.unblock == unblock_expected, "unblock pulse");
+    admit_now = (counted_last & s.sm_admit2) | (~counted_last & s.sm_admit);
 
     if (mirror_t3_valid && s.advance) begin
       flight_t flight;
@@ -1822,14 +1905,14 @@ module tb_tagpipe;
     end else begin
       expect_true(
           !s.cmd_valid && !s.alloc_valid && !s.append_valid && !s.replay_valid &&
-                  !s.free_valid && !s.retire && s.credit == 0 && !s.credit_take && !s.job_valid &&
+                  !s.free_valid && !s.retire && s.refused == '0 && !s.credit_take && !s.job_valid &&
                   !s.mark_valid && !s.update_valid && s.events == '0 && !s.fill_end,
           "output without an op leaving T3");
     end
     // a miss sent back to choose its victim again releases the replays itself
     unblock_expected = replay_left || (s.replay_valid && s.replay_op.replay_wait == WaitVictim);
-    credits_back += int'(s.credit);
     credits_taken += int'(s.credit_take);
+    counted_last = s.job_valid && s.job_cmd.counted ? s.job_cmd.sms[Cfg.NumSm-1:0] : '0;
     if (s.mark_valid) filter[filter_slot(s.mark_line)] = 1'b1;
 
     // stage mirror for the region monitor stand-in
@@ -1943,7 +2026,7 @@ module tb_tagpipe;
     tracker_ok <= tracker_free() >= 2 && (calm || $urandom_range(7) != 0);
     tracker_index <= TrackerIdWidth'($urandom);
     system_ok <= calm || $urandom_range(7) != 0;
-    cmd_almost_full <= $urandom_range(7) == 0;
+    cmd_almost_full <= !freeze_off && $urandom_range(7) == 0;
     low_budget <= !calm && $urandom_range(1);
     // only replays that wait for an mshr-side resource hold back new allocations
     replay_waiting <= replays_waiting_for(WaitMshr) || replays_waiting_for(WaitPool);
@@ -1980,13 +2063,21 @@ module tb_tagpipe;
     quiet = calm && inflight.size() > 0 && !burst;
     ingress_in_flight = 0;
     foreach (inflight[i]) if (inflight[i].op.op_type == OpRequest) ingress_in_flight++;
-    credits_in_use = credits_taken - credits_back - credits_released;
+    credits_in_use = credits_taken - credits_released;
     // the count of the ingress, now and then held at zero
-    credit_ok <= credits_in_use < int'(Cfg.IssueCredits) && (calm || $urandom_range(15) != 0);
+    credit_ok <= credits_in_use < int'(Cfg.IssueCredits) &&
+        (directed ? credit_knob : calm || $urandom_range(15) != 0);
+    // admission for one more and for two more invalidations, now and then refused
     if (calm) begin
-      sm_blocked <= '0;
-    end else if ($urandom_range(63) == 0) begin
-      for (int sm = 0; sm < Cfg.NumSm; sm++) sm_blocked[sm] <= $urandom_range(7) == 0;
+      sm_admit  <= directed ? admit_knob : '1;
+      sm_admit2 <= directed ? admit2_knob : '1;
+    end else if ($urandom_range(15) == 0) begin
+      for (int sm = 0; sm < Cfg.NumSm; sm++) begin
+        bit one;
+        one = $urandom_range(5) != 0;
+        sm_admit[sm]  <= one;
+        sm_admit2[sm] <= one && $urandom_range(2) != 0;
+      end
     end
 
     if (!(inject_valid && !s.inject_fire)) begin
@@ -2050,10 +2141,11 @@ module tb_tagpipe;
     s.replay_op = replay_op;
     s.retire = retire;
     s.unblock = unblock;
-    s.credit = credit_return;
     s.credit_take = credit_take;
     s.credit_ok = credit_ok;
-    s.sm_blocked = sm_blocked;
+    s.sm_admit = sm_admit;
+    s.sm_admit2 = sm_admit2;
+    s.refused = refused;
     s.fill_end = fill_end;
     s.fill_error = fill_error;
     s.fill_end_line = fill_end_line;
@@ -2303,8 +2395,9 @@ module tb_tagpipe;
     expect_true(
         r.job_valid && r.job_cmd.create == create && r.job_cmd.store &&
                     r.job_cmd.hold && !r.job_cmd.hold_read && r.job_cmd.line == line &&
+                    r.job_cmd.counted && r.refused == '0 &&
                     r.job_cmd.sms == MaxSm'(others) && r.cmd_valid && r.cmd.hold &&
-                    r.cmd.held == MaxHeldIdWidth'(r.held_index) && r.credit == 0 && r.credit_take &&
+                    r.cmd.held == MaxHeldIdWidth'(r.held_index) && r.credit_take &&
                     (!create || r.job_cmd.index == JobIdWidth'(r.job_index)),
         $sformatf("directed %s: job %p", name, r.job_cmd));
   endtask
@@ -2475,7 +2568,7 @@ module tb_tagpipe;
     run_op(op, r);
     expect_dropped(r, "old epoch");
     run_op(directed_op(ReqWrite, 1, f, 0, d0), r);
-    expect_true(!r.job_valid && !r.cmd.hold && r.credit == 0 && !r.credit_take && r.mark_valid,
+    expect_true(!r.job_valid && !r.cmd.hold && !r.credit_take && r.mark_valid,
                 "directed: store by the only sharer was held");
     run_op(directed_op(ReqVictimFill, 1, f, 2, d0), r);
     expect_dropped(r, "store in the filter");
@@ -2540,7 +2633,7 @@ module tb_tagpipe;
                 "directed: eviction allocation");
     expect_true(
         r.job_valid && r.job_cmd.create && !r.job_cmd.store && !r.job_cmd.hold &&
-                    r.job_cmd.line == v && r.job_cmd.sms == MaxSm'(sms(
+                    !r.job_cmd.counted && r.job_cmd.line == v && r.job_cmd.sms == MaxSm'(sms(
         2, 5)) && r.job_cmd.index == JobIdWidth'(r.job_index), "directed: eviction job");
     job_v = int'(r.job_cmd.index);
     run_op(directed_op(ReqVictimFill, 2, v, 3, d1), r);
@@ -2587,7 +2680,7 @@ module tb_tagpipe;
     expect_true(
         r.job_valid && !r.job_cmd.create && int'(r.job_cmd.index) == job &&
                     r.job_cmd.line == p && r.job_cmd.sms == MaxSm'(sms(
-        1)) && !r.job_cmd.store && !r.job_cmd.hold,
+        1)) && !r.job_cmd.store && !r.job_cmd.hold && r.job_cmd.counted,
         "directed: victim sharers merged into the live job");
     job_finish(job, 1'b1);
     settle();
@@ -2602,7 +2695,7 @@ module tb_tagpipe;
         r.cmd_valid && r.cmd.cmd == DataAtomic && r.cmd.offset == 5'd4 &&
                     r.cmd.amo_op == AmoAdd && r.cmd.amo_size == AmoSize32 &&
                     r.cmd.data == op.req.data && r.cmd.rsp.kind == RspAtomic &&
-                    !r.cmd.hold && r.credit == 0 && !r.credit_take && r.mark_valid,
+                    !r.cmd.hold && !r.credit_take && r.mark_valid,
         "directed: atomic on an unshared line");
     op.req.tag = next_tag;
     next_tag = next_tag + 1'b1;
@@ -2642,9 +2735,303 @@ module tb_tagpipe;
     settle();
 
     directed_replay_classes();
+    directed_exposure();
+    directed_admission();
 
     jobs_auto = 1'b1;
     directed  = 1'b0;
+  endtask
+
+  task automatic wait_mshrs_idle();
+    int waited;
+    waited = 0;
+    while (busy_mshrs() > 0 && waited < StallLimit) begin
+      cycle_once();
+      waited++;
+    end
+    expect_true(busy_mshrs() == 0, "directed: misses did not end");
+  endtask
+
+  // stores and atomics that another sm may share wait for the fill instead of queueing on it
+  task automatic directed_exposure();
+    sample_t r;
+    op_t first;
+    op_t second;
+    op_t third;
+    logic [SetWidth-1:0] d1;
+    logic [LineAddrWidth-1:0] x;
+    logic [LineAddrWidth-1:0] y;
+    logic [LineAddrWidth-1:0] u;
+    int job;
+    d1 = dir_sets[1];
+    x  = dir_lines[1][0];
+    y  = dir_lines[1][Cfg.Ways];
+    u  = dir_lines[1][Cfg.Ways+1];
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, w < 3 ? 4'b0111 : 4'hf, 4'h0,
+               w < 3 ? sms(2) : '0, w inside {3, 4} ? 2'd3 : 2'd0);
+    end
+    write_tag_ram(d1);
+    settle();
+
+    // a miss on a line of another sm fetches it without a target and waits for the fill
+    fills_paused = 1'b1;
+    replays_parked = 1'b1;
+    first = directed_op(ReqWrite, 5, x, 3, d1);
+    run_op(first, r);
+    expect_true(
+        r.alloc_valid && r.alloc.targetless && !r.alloc.store_data && !r.alloc.new_frame &&
+            r.alloc.fill_sectors == 4'b1000 && r.replay_valid &&
+            r.replay_op.replay_wait == WaitFill && r.replay_op.fill_live && !r.job_valid &&
+            !r.cmd_valid && !r.credit_take && !r.events.miss,
+        "directed: store missing a shared line did not fetch it and wait");
+    fills_paused = 1'b0;
+    wait_mshrs_idle();
+    replays_parked = 1'b0;
+    wait_leave(first.req.tag, r);
+    expect_held_store(r, "store after its fetch", 1'b1, x, sms(2));
+    expect_true(r.events.miss && !r.events.hit, "directed: fetched store not counted as a miss");
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+
+    // the only sharer queues on its miss, and an atomic of another sm waits for that fill
+    fills_paused = 1'b1;
+    replays_parked = 1'b1;
+    run_op(directed_op(ReqWrite, 2, dir_lines[1][1], 3, d1), r);
+    expect_true(r.alloc_valid && !r.alloc.targetless && r.alloc.store_data && !r.replay_valid &&
+                    !r.credit_take, "directed: store of the only sharer did not queue on its miss");
+    second = directed_op(ReqAtomic, 6, dir_lines[1][1], 3, d1);
+    second.req.amo_op = AmoAdd;
+    second.req.amo_size = AmoSize32;
+    run_op(second, r);
+    expect_true(
+        r.replay_valid && r.replay_op.replay_wait == WaitFill && r.replay_op.fill_live &&
+            !r.append_valid && !r.alloc_valid && !r.credit_take && !r.cmd_valid,
+        "directed: atomic meeting the miss of a shared line not sent to wait");
+    fills_paused = 1'b0;
+    wait_mshrs_idle();
+    replays_parked = 1'b0;
+    wait_leave(second.req.tag, r);
+    expect_held_store(r, "atomic after the fill", 1'b1, dir_lines[1][1], sms(2));
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+
+    // reads of other sms on a pending miss keep stores and atomics off it
+    fills_paused = 1'b1;
+    replays_parked = 1'b1;
+    run_op(directed_op(ReqRead, 3, y, 0, d1), r);
+    expect_true(r.alloc_valid && r.alloc.new_frame && !r.job_valid, "directed: miss of y");
+    run_op(directed_op(ReqWrite, 3, y, 1, d1), r);
+    expect_true(r.append_valid && r.append.store_data && !r.credit_take && !r.replay_valid,
+                "directed: store behind a read of its own sm not appended");
+    run_op(directed_op(ReqRead, 6, y, 2, d1), r);
+    expect_true(r.append_valid, "directed: second read not appended");
+    third = directed_op(ReqWrite, 3, y, 2, d1);
+    run_op(third, r);
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitFill && !r.append_valid,
+                "directed: store behind reads of two sms not sent to wait");
+    run_op(directed_op(ReqRead, 3, u, 0, d1), r);
+    expect_true(r.alloc_valid && r.alloc.new_frame && !r.job_valid, "directed: miss of u");
+    first = directed_op(ReqWrite, 4, u, 0, d1);
+    run_op(first, r);
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitFill && !r.append_valid,
+                "directed: store behind a read of another sm not sent to wait");
+    fills_paused = 1'b0;
+    wait_mshrs_idle();
+    replays_parked = 1'b0;
+    wait_leave(third.req.tag, r);
+    expect_held_store(r, "store after the fill of y", 1'b1, y, sms(6));
+    job = int'(r.job_cmd.index);
+    wait_leave(first.req.tag, r);
+    expect_held_store(r, "store after the fill of u", 1'b1, u, sms(3));
+    job_finish(job, 1'b1);
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+
+    // after a failed fill a store or atomic is answered with an error and not performed, while
+    // a system-scope atomic, which memory performs, is not
+    first = directed_op(ReqWrite, 4, dir_lines[1][2], 1, d1);
+    first.fill_failed = 1'b1;
+    first.fill_waited = 1'b1;
+    run_op(first, r);
+    expect_true(
+        r.cmd_valid && r.cmd.cmd == DataRespond && r.cmd.rsp.status == StatusBusError &&
+            r.cmd.rsp.kind == RspWriteAck && !r.job_valid && !r.mark_valid && !r.credit_take,
+        "directed: store of a failed fill performed");
+    second = directed_op(ReqAtomic, 4, dir_lines[1][2], 3, d1);
+    second.req.amo_op = AmoAdd;
+    second.req.amo_size = AmoSize32;
+    second.fill_failed = 1'b1;
+    second.fill_waited = 1'b1;
+    run_op(second, r);
+    expect_true(
+        r.cmd_valid && r.cmd.cmd == DataRespond && r.cmd.rsp.status == StatusBusError &&
+            r.cmd.rsp.kind == RspAtomic && !r.job_valid && !r.mark_valid && !r.alloc_valid,
+        "directed: atomic of a failed fill performed");
+    third = directed_op(ReqAtomic, 4, dir_lines[1][5], 1, d1);
+    third.req.scope = ScopeSystem;
+    third.req.amo_op = AmoAdd;
+    third.req.amo_size = AmoSize32;
+    third.fill_failed = 1'b1;
+    run_op(third, r);
+    expect_true(r.alloc_valid && r.alloc.system_atomic && !(r.cmd_valid && r.cmd.cmd == DataRespond),
+                "directed: system-scope atomic answered for a failed fill");
+    settle();
+  endtask
+
+  // a store, a removal and a merge into the job of a victim are counted and need admission
+  task automatic directed_admission();
+    sample_t r;
+    sample_t r2;
+    op_t op;
+    logic [SetWidth-1:0] d1;
+    logic [SetWidth-1:0] d2;
+    logic [LineAddrWidth-1:0] x;
+    logic [LineAddrWidth-1:0] z;
+    logic [LineAddrWidth-1:0] p;
+    int job;
+    int job2;
+    d1 = dir_sets[1];
+    d2 = dir_sets[2];
+    x  = dir_lines[1][0];
+    z  = dir_lines[1][1];
+    p  = dir_lines[2][0];
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0,
+               w == 0 ? sms(2) : (w == 1 ? sms(2, 3) : (w == 2 ? sms(1, 3) : '0)), 2'd0);
+    end
+    write_tag_ram(d1);
+    settle();
+
+    // a store whose sharer cannot take an invalidation waits bare
+    admit_knob = ~sms(2);
+    op = directed_op(ReqWrite, 5, x, 0, d1);
+    run_op(op, r);
+    expect_true(
+        r.replay_valid && r.replay_op.replay_wait == WaitSm && r.refused == sms(2) &&
+            !r.credit_take && !r.job_valid && !r.cmd_valid,
+        "directed: store refused for sm 2 did not wait bare");
+    admit_knob = '1;
+    wait_leave(op.req.tag, r);
+    expect_held_store(r, "store admitted for sm 2", 1'b1, x, sms(2));
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+
+    // an admitted store without a credit waits for one
+    load_way(d1, 0, x, ModeInclusive, 4'hf, 4'h0, sms(2), 2'd0);
+    write_tag_ram(d1);
+    settle();
+    credit_knob = 1'b0;
+    op = directed_op(ReqWrite, 5, x, 0, d1);
+    run_op(op, r);
+    expect_true(
+        r.replay_valid && r.replay_op.replay_wait == WaitCredit && r.refused == '0 &&
+            !r.credit_take && !r.job_valid && !r.cmd_valid,
+        "directed: admitted store without a credit did not wait for one");
+    credit_knob = 1'b1;
+    wait_leave(op.req.tag, r);
+    expect_held_store(r, "store with its credit", 1'b1, x, sms(2));
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+
+    // the store right behind a counted command needs room for two at the sms it names, unless
+    // the pipeline froze between them
+    load_way(d1, 0, x, ModeInclusive, 4'hf, 4'h0, sms(2), 2'd0);
+    write_tag_ram(d1);
+    settle();
+    freeze_off = 1'b1;
+    admit2_knob = ~sms(2);
+    op = directed_op(ReqWrite, 6, z, 0, d1);
+    run_pair(directed_op(ReqWrite, 5, x, 0, d1), op, r2, r);
+    expect_held_store(r2, "first store of a pair", 1'b1, x, sms(2));
+    job = int'(r2.job_cmd.index);
+    expect_true(
+        r.replay_valid && r.replay_op.replay_wait == WaitSm && r.refused == sms(2) &&
+            !r.job_valid && !r.credit_take,
+        "directed: store behind a counted command for the same sm admitted without room for two");
+    admit2_knob = '1;
+    wait_leave(op.req.tag, r);
+    expect_held_store(r, "second store of a pair", 1'b1, z, sms(2, 3));
+    job2 = int'(r.job_cmd.index);
+    job_finish(job, 1'b1);
+    job_finish(job2, 1'b1);
+    settle();
+
+    // sms that the command ahead does not name need room for one
+    load_way(d1, 0, x, ModeInclusive, 4'hf, 4'h0, sms(2), 2'd0);
+    load_way(d1, 2, dir_lines[1][2], ModeInclusive, 4'hf, 4'h0, sms(1, 3), 2'd0);
+    write_tag_ram(d1);
+    settle();
+    admit2_knob = ~sms(1, 3);
+    run_pair(directed_op(ReqWrite, 5, x, 0, d1), directed_op(ReqWrite, 6, dir_lines[1][2], 0, d1),
+             r2, r);
+    expect_held_store(r2, "store naming sm 2", 1'b1, x, sms(2));
+    expect_held_store(r, "store naming sms 1 and 3 behind it", 1'b1, dir_lines[1][2], sms(1, 3));
+    admit2_knob = '1;
+    freeze_off = 1'b0;
+    job_finish(int'(r2.job_cmd.index), 1'b1);
+    job_finish(int'(r.job_cmd.index), 1'b1);
+    settle();
+
+    // a system-scope atomic needs every sharer of the line it removes
+    load_way(d1, 2, dir_lines[1][2], ModeInclusive, 4'hf, 4'h0, sms(1, 3), 2'd0);
+    write_tag_ram(d1);
+    settle();
+    admit_knob = ~sms(3);
+    op = directed_op(ReqAtomic, 4, dir_lines[1][2], 0, d1);
+    op.req.scope = ScopeSystem;
+    op.req.amo_op = AmoAdd;
+    op.req.amo_size = AmoSize32;
+    run_op(op, r);
+    expect_true(
+        r.replay_valid && r.replay_op.replay_wait == WaitSm && r.refused == sms(3) &&
+            !r.alloc_valid && !r.job_valid && !r.cmd_valid,
+        "directed: removal refused for sm 3 did not wait");
+    admit_knob = '1;
+    wait_leave(op.req.tag, r);
+    expect_true(
+        r.alloc_valid && r.alloc.system_atomic && r.job_valid && r.job_cmd.create &&
+            r.job_cmd.counted && !r.job_cmd.store && r.job_cmd.sms == MaxSm'(sms(1, 3)),
+        "directed: admitted removal without its counted job");
+    job_finish(int'(r.job_cmd.index), 1'b0);
+    settle();
+
+    // a victim with a live job merges only when its sharers are admitted, and a plain eviction
+    // job needs no admission
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d2, w, dir_lines[2][w], ModeInclusive, 4'hf, 4'hf,
+               w == 0 ? sms(1, 3) : (w == 1 ? sms(5) : '0), 2'd0);
+    end
+    write_tag_ram(d2);
+    settle();
+    run_op(directed_op(ReqWrite, 1, p, 0, d2), r);
+    expect_held_store(r, "store to the victim", 1'b1, p, sms(3));
+    job = int'(r.job_cmd.index);
+    admit_knob = ~sms(1);
+    op = directed_op(ReqRead, 2, dir_lines[2][Cfg.Ways], 0, d2);
+    run_op(op, r);
+    expect_true(
+        r.replay_valid && r.replay_op.replay_wait == WaitEvictJob && r.refused == sms(1) &&
+            !r.alloc_valid && !r.job_valid && !r.cmd_valid,
+        "directed: merge into the job of a victim refused for sm 1 did not wait");
+    admit_knob = '1;
+    wait_leave(op.req.tag, r);
+    expect_true(
+        r.alloc_valid && r.alloc.frame == frame(d2, 0) && r.job_valid && !r.job_cmd.create &&
+            r.job_cmd.counted && int'(r.job_cmd.index) == job && r.job_cmd.sms == MaxSm'(sms(1)),
+        "directed: admitted merge into the job of a victim");
+    admit_knob = '0;
+    admit2_knob = '0;
+    run_op(directed_op(ReqRead, 2, dir_lines[2][Cfg.Ways+1], 0, d2), r);
+    expect_true(
+        r.alloc_valid && r.alloc.frame == frame(d2, 1) && r.job_valid && r.job_cmd.create &&
+            !r.job_cmd.counted && r.job_cmd.sms == MaxSm'(sms(5)) && r.refused == '0,
+        "directed: plain eviction job held back by admission");
+    admit_knob = '1;
+    admit2_knob = '1;
+    job_finish(job, 1'b1);
+    job_finish(int'(r.job_cmd.index), 1'b0);
+    settle();
   endtask
 
   // only replays that wait for an mshr-side resource hold back new allocations
@@ -2773,7 +3160,6 @@ module tb_tagpipe;
     issued = 0;
     answered = 0;
     credits_taken = 0;
-    credits_back = 0;
     credits_released = 0;
     left_count = 0;
     next_seq = 16'hfc00;
@@ -2821,6 +3207,9 @@ module tb_tagpipe;
       m_line[i] = '0;
       m_wait_victim[i] = 1'b0;
       m_wait_own[i] = 1'b0;
+      m_read_any[i] = 1'b0;
+      m_read_many[i] = 1'b0;
+      m_read_sm[i] = '0;
     end
     for (int j = 0; j < Cfg.Jobs; j++) begin
       j_used[j] = 1'b0;
@@ -2829,7 +3218,6 @@ module tb_tagpipe;
       j_line[j] = '0;
       j_set[j] = '0;
       j_holders[j] = 0;
-      j_blocked[j] = 1'b0;
     end
     for (int i = 0; i < TrackerSlots; i++) begin
       t_valid[i] = 1'b0;
@@ -2883,7 +3271,14 @@ module tb_tagpipe;
     cmd_almost_full = 1'b0;
     low_budget = 1'b0;
     credit_ok = 1'b1;
-    sm_blocked = '0;
+    sm_admit = '1;
+    sm_admit2 = '1;
+    admit_knob = '1;
+    admit2_knob = '1;
+    credit_knob = 1'b1;
+    freeze_off = 1'b0;
+    counted_last = '0;
+    admit_now = '1;
     replay_waiting = 1'b0;
     evict_waiting = 1'b0;
     for (int i = 0; i < replay_entries(Cfg); i++) begin
@@ -2913,12 +3308,8 @@ module tb_tagpipe;
     run_phase(1'b0, RandomOps);
 
     expect_true(issued == answered, $sformatf("%0d requests, %0d answers", issued, answered));
-    expect_true(credits_taken == credits_back + credits_released, $sformatf(
-                "credits: %0d taken, %0d back, %0d released with their jobs",
-                credits_taken,
-                credits_back,
-                credits_released
-                ));
+    expect_true(credits_taken == credits_released, $sformatf(
+                "credits: %0d taken, %0d released with their jobs", credits_taken, credits_released));
     expect_true(
         allocs_seen > 0 && evictions_seen > 0 && appends_seen > 0 && hits_seen > 0 &&
                 replays_seen > 0 && fill_errors_seen > 0,
@@ -2936,11 +3327,22 @@ module tb_tagpipe;
         throughs_seen > 0 && fetches_seen > 0 && waited_hits > 0 && removes_seen > 0 &&
             removes_dirty > 0 && removes_shared > 0 && fill_failed_answered > 0,
         "a system-scope case was never reached");
-    expect_true(replay_reasons[WaitSm] > 0 && replay_reasons[WaitCredit] > 0,
-                "a store never waited for a blocked sm or for a credit");
+    expect_true(replay_reasons[WaitSm] > 0 && replay_reasons[WaitCredit] > 0 &&
+                replay_reasons[WaitFill] > 0,
+                "a store never waited for admission, a credit or a fill");
+    expect_true(
+        exposed_fetches > 0 && pending_waits > 0 && queued_writes > 0 && target_writes > 0 &&
+            failed_nonsystem > 0 && refused_stores > 0 && refused_removes > 0 &&
+            refused_merges > 0 && refused_second > 0,
+        "a case of admission or of the fill wait was never reached");
     $display("tagpipe: %0d write-throughs, %0d fetches, %0d hits after a fill wait", throughs_seen,
              fetches_seen, waited_hits);
-    $display("tagpipe: %0d system-scope stores answered after a failed fill", fill_failed_answered);
+    $display("tagpipe: %0d stores and atomics answered after a failed fill, %0d of them not system scope",
+             fill_failed_answered, failed_nonsystem);
+    $display("tagpipe: %0d fetches and %0d pending misses waited for, %0d stores queued, %0d store targets",
+             exposed_fetches, pending_waits, queued_writes, target_writes);
+    $display("tagpipe: refused %0d stores, %0d removals, %0d victim merges, %0d for room for two",
+             refused_stores, refused_removes, refused_merges, refused_second);
     $display("tagpipe: %0d system-scope atomics, %0d with dirty sectors, %0d with sharers",
              removes_seen, removes_dirty, removes_shared);
     $display("tagpipe: %0d requests, %0d hits, %0d allocations, %0d dirty evictions, %0d appends",
@@ -2948,10 +3350,10 @@ module tb_tagpipe;
     $display("tagpipe: %0d replays, %0d failed fills, %0d atomics", replays_seen, fill_errors_seen,
              atomics_seen);
     $display(
-        "tagpipe: replays waiting for an mshr %0d, a pool entry %0d, a read slot %0d, an eviction job %0d, order %0d, a blocked sm %0d, a credit %0d",
+        "tagpipe: replays waiting for an mshr %0d, a pool entry %0d, a read slot %0d, an eviction job %0d, order %0d, admission %0d, a credit %0d, a fill %0d",
         replay_reasons[WaitMshr], replay_reasons[WaitPool], replay_reasons[WaitReadHold],
         replay_reasons[WaitEvictJob], replay_reasons[WaitOrder], replay_reasons[WaitSm],
-        replay_reasons[WaitCredit]);
+        replay_reasons[WaitCredit], replay_reasons[WaitFill]);
     $display("tagpipe: %0d tracked, %0d hinted, %0d sectors dropped, %0d/%0d held reads/writes",
              tracked_seen, hinted_seen, sectors_dropped, held_reads_seen, held_writes_seen);
     $display("tagpipe: %0d store jobs, %0d merges, %0d eviction jobs, %0d eviction merges",

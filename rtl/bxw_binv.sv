@@ -28,6 +28,7 @@ module bxw_binv
     output job_status_t                  job_status_o,
     input  logic        [JobIdWidth-1:0] victim_status_index_i,
     output job_status_t                  victim_status_o,
+    output logic                         victim_counted_o,
 
     // free entries offered to t3
     output logic                      job_ok_o,
@@ -125,11 +126,11 @@ module bxw_binv
   // job table
   logic     [           Jobs-1:0] valid_q;
   logic     [           Jobs-1:0] store_q;
-  logic     [           Jobs-1:0] credit_held_q;
-  logic     [  LineAddrWidth-1:0] line_q               [      Jobs];
-  logic     [  MaxSetIdWidth-1:0] set_q                [      Jobs];
-  logic     [          NumSm-1:0] send_q               [      Jobs];
-  logic     [          NumSm-1:0] ack_q                [      Jobs];
+  logic     [           Jobs-1:0] counted_q;
+  logic     [  LineAddrWidth-1:0] line_q                [      Jobs];
+  logic     [  MaxSetIdWidth-1:0] set_q                 [      Jobs];
+  logic     [          NumSm-1:0] send_q                [      Jobs];
+  logic     [          NumSm-1:0] ack_q                 [      Jobs];
   logic     [           Jobs-1:0] merge_live;
   logic     [           Jobs-1:0] live;
   logic     [           Jobs-1:0] dead;
@@ -146,7 +147,7 @@ module bxw_binv
   logic                           evict_second_ok_q;
   logic     [     Quarantine-1:0] quarantine_valid_q;
   logic     [     Quarantine-1:0] quarantine_store_q;
-  logic     [  JobIndexWidth-1:0] quarantine_index_q   [Quarantine];
+  logic     [  JobIndexWidth-1:0] quarantine_index_q    [Quarantine];
   logic                           evict_retired_q;
   logic                           low_budget_q;
 
@@ -154,7 +155,7 @@ module bxw_binv
   logic                           command_valid_q;
   logic                           command_create_q;
   logic                           command_store_q;
-  logic                           command_write_q;
+  logic                           command_counted_q;
   logic     [  JobIndexWidth-1:0] command_index_q;
   logic     [  LineAddrWidth-1:0] command_line_q;
   logic     [  MaxSetIdWidth-1:0] command_set_q;
@@ -164,12 +165,18 @@ module bxw_binv
   logic                           merge;
   logic     [  JobIndexWidth-1:0] command_index;
   logic     [          NumSm-1:0] command_sms;
+  logic     [          NumSm-1:0] command_cover_q;
+  logic                           command_job_counted_q;
+  logic     [          NumSm-1:0] command_added;
+  logic                           command_counted;
+  logic     [          NumSm-1:0] arriving_cover;
+  logic                           arriving_counted;
   logic                           created_match;
   logic                           created_victim_match;
-  logic     [          NumSm-1:0] ack_clear            [      Jobs];
-  logic     [          NumSm-1:0] send_clear           [      Jobs];
-  logic     [           Jobs-1:0] pending              [     NumSm];
-  logic     [           Jobs-1:0] sent                 [     NumSm];
+  logic     [          NumSm-1:0] ack_clear             [      Jobs];
+  logic     [          NumSm-1:0] send_clear            [      Jobs];
+  logic     [           Jobs-1:0] pending               [     NumSm];
+  logic     [           Jobs-1:0] sent                  [     NumSm];
   logic     [           Jobs-1:0] free_candidates;
   logic     [           Jobs-1:0] free_grant;
   logic     [  JobIndexWidth-1:0] free_index;
@@ -188,8 +195,8 @@ module bxw_binv
   logic                           token_low;
   logic                           read_released;
   logic     [          NumSm-1:0] queued;
-  logic     [          NumSm-1:0] sm_blocked;
-  logic     [          NumSm-1:0] blocked_last_q;
+  logic     [          NumSm-1:0] queued_evict;
+  logic     [          NumSm-1:0] admitted;
   logic     [      SlotWidth-1:0] held_slot_offer;
   logic                           held_slot_ok;
 
@@ -219,7 +226,9 @@ module bxw_binv
   always_ff @(posedge clk_i) begin
     command_create_q <= job_cmd_i.create;
     command_store_q  <= job_cmd_i.store;
-    command_write_q  <= job_cmd_i.hold && !job_cmd_i.hold_read;
+    command_counted_q <= job_cmd_i.counted;
+    command_cover_q <= arriving_cover;
+    command_job_counted_q <= arriving_counted;
     command_index_q  <= job_cmd_i.index[JobIndexWidth-1:0];
     command_line_q   <= job_cmd_i.line;
     command_set_q    <= job_cmd_i.set;
@@ -284,22 +293,36 @@ module bxw_binv
     victim_status_o.live = 32'(victim_status_index_i) < Jobs &&
         (live[victim_index] || victim_created);
     victim_status_o.line = line_q[victim_index];
+    victim_counted_o = victim_status_o.live &&
+        (victim_created ? command_counted_q : counted_q[victim_index]);
   end
 
-  // Only invalidations of jobs that hold an issue credit count against an sm. Eviction jobs hold
-  // none, and counting them could keep an sm blocked at every window while misses stream into
-  // sets that it tracks, so a store waiting for it would never pass.
-  assign queued = command_valid_q &&
-      (command_write_q || (!command_create_q && credit_held_q[command_index])) ? command_sms : '0;
-
-  // an sm that was blocked is free again, so the stores that wait for one may try again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      blocked_last_q <= '0;
-    end else begin
-      blocked_last_q <= sm_blocked;
+  // The sms that the registered command adds, and whether they count against the tokens of
+  // their sms. A job is counted from a create or merge by an admitted command on. The cover
+  // and class of its job are looked up when the command arrives, with the command then
+  // registered taken as applied, to keep the lookup out of the send path.
+  always_comb begin
+    arriving_cover   = '0;
+    arriving_counted = 1'b0;
+    for (int unsigned job = 0; job < Jobs; job++) begin
+      if (job_cmd_i.index == JobIdWidth'(job)) begin
+        arriving_cover   = send_q[job] | ack_q[job];
+        arriving_counted = counted_q[job];
+      end
+    end
+    if (command_valid_q && job_cmd_i.index == JobIdWidth'(command_index)) begin
+      arriving_cover = arriving_cover | command_sms;
+      if (command_create_q) begin
+        arriving_counted = command_counted_q;
+      end
     end
   end
+
+  assign command_added   = command_valid_q ? command_sms & ~command_cover_q : '0;
+  assign command_counted = command_counted_q || (!command_create_q && command_job_counted_q);
+  assign queued          = command_counted ? command_added : '0;
+  assign queued_evict    = command_counted ? '0 : command_added;
+  assign admitted        = job_valid_i && job_cmd_i.counted ? job_cmd_i.sms[NumSm-1:0] : '0;
 
   // acknowledges and sends by job
   always_comb begin
@@ -347,9 +370,9 @@ module bxw_binv
   // job table update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q       <= '0;
-      store_q       <= '0;
-      credit_held_q <= '0;
+      valid_q   <= '0;
+      store_q   <= '0;
+      counted_q <= '0;
       for (int unsigned job = 0; job < Jobs; job++) begin
         send_q[job] <= '0;
         ack_q[job]  <= '0;
@@ -357,11 +380,11 @@ module bxw_binv
     end else begin
       for (int unsigned job = 0; job < Jobs; job++) begin
         if (create && command_index == JobIndexWidth'(job)) begin
-          valid_q[job]       <= 1'b1;
-          store_q[job]       <= command_store_q;
-          credit_held_q[job] <= command_write_q;
-          send_q[job]  <= command_sms;
-          ack_q[job]   <= '0;
+          valid_q[job]   <= 1'b1;
+          store_q[job]   <= command_store_q;
+          counted_q[job] <= command_counted_q;
+          send_q[job]    <= command_sms;
+          ack_q[job]     <= '0;
         end else begin
           if (free_grant[job]) begin
             valid_q[job] <= 1'b0;
@@ -369,7 +392,7 @@ module bxw_binv
           // a merge adds only sms in neither vector, so no sm gets two
           // invalidations of one job
           if (merge && command_index == JobIndexWidth'(job)) begin
-            credit_held_q[job] <= credit_held_q[job] || command_write_q;
+            counted_q[job] <= counted_q[job] || command_counted_q;
             send_q[job] <= (send_q[job] & ~send_clear[job]) | (command_sms & ~send_q[job] & ~ack_q[job]);
           end else begin
             send_q[job] <= send_q[job] & ~send_clear[job];
@@ -525,22 +548,27 @@ module bxw_binv
       .Cfg  (Cfg),
       .inv_t(inv_t)
   ) u_send (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (pending),
-      .queued_i    (queued),
-      .counted_i   (credit_held_q),
-      .job_line_i  (line_q),
-      .sent_o      (sent),
-      .blocked_o   (sm_blocked),
-      .inv_valid_o (inv_valid_o),
-      .inv_o       (inv_o),
-      .inv_credit_i(inv_credit_i),
-      .budget_i    (budget_i),
-      .window_i    (window_i),
-      .low_mark_i  (low_mark_i),
-      .token_low_o (token_low),
-      .sent_count_o(back_inv_count_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pending_i     (pending),
+      .counted_i     (counted_q),
+      .queued_i      (queued),
+      .queued_evict_i(queued_evict),
+      .job_line_i    (line_q),
+      .sent_o        (sent),
+      .admit_o       (sm_admit_o),
+      .admit2_o      (sm_admit2_o),
+      .admitted_i    (admitted),
+      .refused_i     (refused_i),
+      .unblock_o     (sm_unblock_o),
+      .inv_valid_o   (inv_valid_o),
+      .inv_o         (inv_o),
+      .inv_credit_i  (inv_credit_i),
+      .budget_i      (budget_i),
+      .window_i      (window_i),
+      .low_mark_i    (low_mark_i),
+      .token_low_o   (token_low),
+      .sent_count_o  (back_inv_count_o)
   );
 
   // outputs
@@ -551,9 +579,6 @@ module bxw_binv
   assign job_done_valid_o = free_valid;
   assign job_done_index_o = JobIdWidth'(free_index);
   assign unblock_o        = read_released || evict_retired_q;
-  assign sm_admit_o       = ~sm_blocked;
-  assign sm_admit2_o      = ~sm_blocked;
-  assign sm_unblock_o     = (blocked_last_q & ~sm_blocked) != '0;
   assign low_budget_o     = low_budget_q;
 
 `ifndef SYNTHESIS
@@ -641,6 +666,43 @@ module bxw_binv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arriving_create && job_cmd_i.store |-> job_cmd_i.hold && !job_cmd_i.hold_read)
   else $error("bxw_binv: store job created without its store hold");
+
+  a_store_create_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arriving_create && job_cmd_i.store |-> job_cmd_i.counted)
+  else $error("bxw_binv: store job created without admission");
+
+  // T3 admits an sm named by its counted command of the previous cycle against the second flag
+  logic [NumSm-1:0] admitted_last_q;
+  logic [NumSm-1:0] admit_used;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admitted_last_q <= '0;
+    end else begin
+      admitted_last_q <= admitted;
+    end
+  end
+
+  assign admit_used = (admitted_last_q & sm_admit2_o) | (~admitted_last_q & sm_admit_o);
+
+  a_counted_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (admitted & ~admit_used) == '0)
+  else
+    $error(
+        "bxw_binv: counted command names sms %0h that were not admitted",
+        $sampled(
+            admitted & ~admit_used
+        )
+    );
+
+  // A live job keeps its class. Stores and atomics merge only into counted jobs, and an
+  // eviction merge that adds sms is counted exactly when the job is.
+  a_merge_keeps_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arriving_merge && (job_cmd_i.counted || job_cmd_i.sms[NumSm-1:0] != '0) |->
+      job_cmd_i.counted == arriving_counted)
+  else $error("bxw_binv: merge into job %0d changes its class", $sampled(job_cmd_i.index));
 
   a_merge_live_same_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

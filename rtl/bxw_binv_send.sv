@@ -12,13 +12,20 @@ module bxw_binv_send
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // jobs with a send bit, one vector per sm
-    input  logic [     Cfg.Jobs-1:0] pending_i [Cfg.NumSm],
-    input  logic [    Cfg.NumSm-1:0] queued_i,
+    // jobs with a send bit, one vector per sm, and the sms that the registered command adds
+    input  logic [     Cfg.Jobs-1:0] pending_i     [Cfg.NumSm],
     input  logic [     Cfg.Jobs-1:0] counted_i,
-    input  logic [LineAddrWidth-1:0] job_line_i[ Cfg.Jobs],
-    output logic [     Cfg.Jobs-1:0] sent_o    [Cfg.NumSm],
-    output logic [    Cfg.NumSm-1:0] blocked_o,
+    input  logic [    Cfg.NumSm-1:0] queued_i,
+    input  logic [    Cfg.NumSm-1:0] queued_evict_i,
+    input  logic [LineAddrWidth-1:0] job_line_i    [ Cfg.Jobs],
+    output logic [     Cfg.Jobs-1:0] sent_o        [Cfg.NumSm],
+
+    // admission of counted commands at t3
+    output logic [Cfg.NumSm-1:0] admit_o,
+    output logic [Cfg.NumSm-1:0] admit2_o,
+    input  logic [Cfg.NumSm-1:0] admitted_i,
+    input  logic [Cfg.NumSm-1:0] refused_i,
+    output logic                 unblock_o,
 
     // sm links
     output logic inv_valid_o [Cfg.NumSm],
@@ -36,32 +43,56 @@ module bxw_binv_send
   localparam int unsigned Jobs = Cfg.Jobs;
   localparam int unsigned NumSm = Cfg.NumSm;
   localparam int unsigned CreditWidth = $clog2(Cfg.LinkCredits + 1);
-  localparam int unsigned WaitingWidth = $clog2(Cfg.Jobs + 2);
+  localparam int unsigned CountWidth = $clog2(Cfg.Jobs + 1);
+  localparam int unsigned SpareWidth = BudgetWidth + 2;
+
+  // base >= need + offset. Each compare takes base alone, and the late offset only selects.
+  function automatic logic at_least(logic signed [SpareWidth-1:0] base, int need,
+                                    logic [1:0] offset);
+    case (offset)
+      2'd0: return 32'(base) >= need;
+      2'd1: return 32'(base) >= need + 1;
+      default: return 32'(base) >= need + 2;
+    endcase
+  endfunction
 
   logic                   started_q;
   logic [BudgetWidth-1:0] window_left_q;
   logic [BudgetWidth-1:0] window_left;
   logic [BudgetWidth-1:0] first_left;
   logic                   boundary;
+  logic                   boundary_q;
+  logic                   boundary_ahead_q;
+  logic                   refill;
   logic [      NumSm-1:0] send;
   logic [      NumSm-1:0] low;
-  logic [      NumSm-1:0] blocked_q;
+  logic [      NumSm-1:0] admit_q;
+  logic [      NumSm-1:0] admit2_q;
+  logic [      NumSm-1:0] admit_last_q;
+  logic [      NumSm-1:0] refused_q;
   logic [    SmIdWidth:0] sent_count_q;
 
-  // an invalidation chosen in one cycle is on the port in the next, so the
-  // windows of the choice run one cycle ahead of the windows at the port, and
-  // the first of them, which opened in reset, has one cycle less out of it
+  // An invalidation chosen in one cycle is on the port in the next, so the windows of the
+  // choice run one cycle ahead of the windows at the port, and the first of them, which opened
+  // in reset, has one cycle less out of it. The boundary is also registered a cycle ahead, so
+  // that WINDOW reaches the refill of the tokens only through the counter. The first cycle
+  // refills whatever the boundary.
   assign first_left  = (window_i > BudgetWidth'(1)) ? window_i - BudgetWidth'(2) : '0;
   assign window_left = started_q ? window_left_q : first_left;
-  assign boundary    = window_left == '0;
+  assign boundary    = started_q ? boundary_ahead_q : window_i <= BudgetWidth'(2);
+  assign refill      = !started_q || boundary_ahead_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q     <= 1'b0;
-      window_left_q <= '0;
+      started_q        <= 1'b0;
+      window_left_q    <= '0;
+      boundary_q       <= 1'b0;
+      boundary_ahead_q <= 1'b0;
     end else begin
-      started_q     <= 1'b1;
-      window_left_q <= boundary ? window_i - 1'b1 : window_left - 1'b1;
+      started_q        <= 1'b1;
+      window_left_q    <= boundary ? window_i - 1'b1 : window_left - 1'b1;
+      boundary_q       <= boundary;
+      boundary_ahead_q <= boundary ? window_i == BudgetWidth'(1) : window_left == BudgetWidth'(1);
     end
   end
 
@@ -114,32 +145,94 @@ module bxw_binv_send
   end
 `endif
 
-  // per sm link state and pick
+  // per sm link state, tokens and pick
   for (genvar sm = 0; sm < NumSm; sm++) begin : gen_sm
-    logic [         Jobs-1:0] grant;
-    logic [JobIndexWidth-1:0] grant_index;
-    logic [  CreditWidth-1:0] credit_q;
-    logic [  BudgetWidth-1:0] token_q;
-    logic [  BudgetWidth-1:0] token;
-    logic [LineAddrWidth-1:0] line;
-    logic                     inv_valid_q;
-    logic [LineAddrWidth-1:0] inv_line_q;
-    logic [JobIndexWidth-1:0] inv_job_q;
-    logic [ WaitingWidth-1:0] waiting;
+    logic        [         Jobs-1:0] counted_pending;
+    logic        [         Jobs-1:0] evict_pending;
+    logic                            counted_any;
+    logic                            evict_any;
+    logic        [         Jobs-1:0] counted_grant;
+    logic        [JobIndexWidth-1:0] counted_index;
+    logic        [         Jobs-1:0] evict_grant;
+    logic        [JobIndexWidth-1:0] evict_index;
+    logic        [         Jobs-1:0] grant;
+    logic        [JobIndexWidth-1:0] grant_index;
+    logic        [  CreditWidth-1:0] credit_q;
+    logic        [  BudgetWidth-1:0] token_q;
+    logic        [  BudgetWidth-1:0] token;
+    logic        [   CountWidth-1:0] count_q;
+    logic                            evict_many;
+    logic signed [   SpareWidth-1:0] token_base;
+    logic signed [   SpareWidth-1:0] refill_base;
+    logic signed [   SpareWidth-1:0] credit_base;
+    logic        [              1:0] token_offset;
+    logic        [              1:0] refill_offset;
+    logic                            send_counted;
+    logic                            send_evict;
+    logic                            lock_q;
+    logic                            want_q;
+    logic                            refused_window_q;
+    logic                            admitted_window_q;
+    logic        [  BudgetWidth-1:0] token_flip;
+    logic        [  BudgetWidth-1:0] token_next;
+    logic        [  CreditWidth-1:0] credit_next;
+    logic        [   CountWidth-1:0] count_next;
+    logic                            evict_next;
+    logic                            credit_left;
+    logic                            want_next;
+    logic                            lock_next;
+    logic                            admit_next;
+    logic                            admit2_next;
+    logic        [LineAddrWidth-1:0] line;
+    logic                            inv_valid_q;
+    logic        [LineAddrWidth-1:0] inv_line_q;
+    logic        [JobIndexWidth-1:0] inv_job_q;
+
+    // Counted jobs hold invalidations that were admitted at T3 against this sm's tokens, so
+    // they go first. count_q follows their unsent invalidations in the table. The registered
+    // command reaches the table in the next cycle and is counted with them.
+    assign counted_pending = pending_i[sm] & counted_i;
+    assign evict_pending   = pending_i[sm] & ~counted_i;
+    assign counted_any     = counted_pending != '0;
+    assign evict_any       = evict_pending != '0;
+
+    // Each class keeps its own round-robin pointer. With one pointer, counted grants could move
+    // it past a waiting eviction job again and again.
+    bxw_rr_arb #(
+        .Requesters(Jobs)
+    ) u_pick_counted (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (counted_pending),
+        .grant_o      (counted_grant),
+        .grant_index_o(counted_index),
+        .advance_i    (send_counted)
+    );
 
     bxw_rr_arb #(
         .Requesters(Jobs)
-    ) u_pick (
+    ) u_pick_evict (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .req_i        (pending_i[sm]),
-        .grant_o      (grant),
-        .grant_index_o(grant_index),
-        .advance_i    (send[sm])
+        .req_i        (evict_pending),
+        .grant_o      (evict_grant),
+        .grant_index_o(evict_index),
+        .advance_i    (send_evict)
     );
 
+    assign grant = counted_any ? counted_grant : evict_grant;
+    assign grant_index = counted_any ? counted_index : evict_index;
+
+    // An eviction takes only a token that no counted invalidation needs, and only under lock.
+    // The table is empty in the first cycle out of reset, so the sends take token_q, whose reset
+    // value is never used, and BUDGET stays off their path.
     assign token = started_q ? token_q : budget_i;
-    assign send[sm] = (pending_i[sm] != '0) && (credit_q != '0) && (token != '0);
+    assign token_base = SpareWidth'(token_q) - SpareWidth'(count_q);
+    assign send_counted = counted_any && credit_q != '0 && token_q != '0;
+    assign send_evict = !counted_any && evict_any && lock_q && credit_q != '0 && at_least(
+        token_base, 1, 2'(queued_i[sm])
+    );
+    assign send[sm] = send_counted || send_evict;
     assign sent_o[sm] = send[sm] ? grant : '0;
     assign low[sm] = token < low_mark_i;
 
@@ -150,24 +243,87 @@ module bxw_binv_send
       end
     end
 
-    // An sm is blocked while the invalidations of credit-holding jobs waiting for it, the
-    // registered command's included, use up its tokens or its link credits. One such job may
-    // wait even with none left, because eviction jobs may spend every token at the window
-    // boundary and a store has to take its turn among them.
-    assign waiting = WaitingWidth'($countones(pending_i[sm] & counted_i)) +
-        WaitingWidth'(queued_i[sm]);
+    // The bits that a decrement flips come from token_q alone, and a send only enables them,
+    // because synthesis otherwise puts a ripple decrement behind the send.
+    always_comb begin
+      logic borrow;
+      borrow = 1'b1;
+      for (int unsigned bit_index = 0; bit_index < BudgetWidth; bit_index++) begin
+        token_flip[bit_index] = borrow;
+        borrow = borrow && !token_q[bit_index];
+      end
+    end
+
+    // state of the next cycle, without the command that T3 issues in this one
+    assign token_next = refill ? budget_i : token_q ^ (token_flip & {BudgetWidth{send[sm]}});
+    assign credit_next = credit_q - CreditWidth'(send[sm]) + CreditWidth'(inv_credit_i[sm]);
+    assign count_next = count_q - CountWidth'(send_counted) + CountWidth'(queued_i[sm]);
+
+    // The flags of the next cycle compare its tokens and link credits with count_next. Against
+    // count_q, the registered command and an eviction send each take one more, and after a
+    // refill a counted send leaves one less. The offsets count them against need, or against
+    // need - 1 after a refill.
+    assign evict_many = (evict_pending & (evict_pending - 1'b1)) != '0;
+    assign refill_base = SpareWidth'(budget_i) - SpareWidth'(count_q);
+    assign credit_base = SpareWidth'(credit_q) + SpareWidth'(inv_credit_i[sm]) - SpareWidth'(count_q);
+    assign token_offset = 2'(queued_i[sm]) + 2'(send_evict);
+    assign refill_offset = 2'(queued_i[sm]) + 2'(!send_counted);
+    assign evict_next = (send_evict ? evict_many : evict_any) || queued_evict_i[sm];
+    assign credit_left = 32'(credit_q) + 32'(inv_credit_i[sm]) >= (send[sm] ? 32'd2 : 32'd1);
+
+    // A refused store asks for one token of the next windows. At a boundary the request
+    // stays only when stores were refused and none was admitted in the window that ended.
+    always_comb begin
+      if (boundary) begin
+        want_next = (refused_window_q || refused_i[sm]) && !(admitted_window_q || admitted_i[sm]);
+      end else begin
+        want_next = want_q || refused_i[sm];
+      end
+    end
+
+    assign lock_next = evict_next && credit_left && (refill ? at_least(
+        refill_base, want_next ? 1 : 0, refill_offset
+    ) : at_least(
+        token_base, want_next ? 2 : 1, token_offset
+    ));
+    assign admit_next = !lock_next && (refill ? at_least(
+        refill_base, 0, refill_offset
+    ) : at_least(
+        token_base, 1, token_offset
+    )) && at_least(
+        credit_base, 1, token_offset
+    );
+    assign admit2_next = !lock_next && (refill ? at_least(
+        refill_base, 1, refill_offset
+    ) : at_least(
+        token_base, 2, token_offset
+    )) && at_least(
+        credit_base, 2, token_offset
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        credit_q      <= CreditWidth'(Cfg.LinkCredits);
-        token_q       <= '0;
-        inv_valid_q   <= 1'b0;
-        blocked_q[sm] <= 1'b0;
+        credit_q          <= CreditWidth'(Cfg.LinkCredits);
+        token_q           <= '0;
+        count_q           <= '0;
+        inv_valid_q       <= 1'b0;
+        lock_q            <= 1'b0;
+        want_q            <= 1'b0;
+        refused_window_q  <= 1'b0;
+        admitted_window_q <= 1'b0;
+        admit_q[sm]       <= 1'b0;
+        admit2_q[sm]      <= 1'b0;
       end else begin
-        credit_q      <= credit_q - CreditWidth'(send[sm]) + CreditWidth'(inv_credit_i[sm]);
-        token_q       <= boundary ? budget_i : token - BudgetWidth'(send[sm]);
-        inv_valid_q   <= send[sm];
-        blocked_q[sm] <= waiting != '0 && (32'(waiting) >= 32'(token) || 32'(waiting) >= 32'(credit_q));
+        credit_q <= credit_next;
+        token_q <= token_next;
+        count_q <= count_next;
+        inv_valid_q <= send[sm];
+        lock_q <= lock_next;
+        want_q <= want_next;
+        refused_window_q <= !boundary && (refused_window_q || refused_i[sm]);
+        admitted_window_q <= !boundary && (admitted_window_q || admitted_i[sm]);
+        admit_q[sm] <= admit_next;
+        admit2_q[sm] <= admit2_next;
       end
     end
 
@@ -206,6 +362,49 @@ module bxw_binv_send
       end
     end
 
+    // counted invalidations of the table and of the registered command
+    logic [CountWidth:0] claimed;
+
+    assign claimed = (CountWidth + 1)'(count_q) + (CountWidth + 1)'(queued_i[sm]);
+
+    // A lower BUDGET can leave fewer tokens than the counted invalidations admitted before the
+    // boundary. Only a shortfall that starts in the first cycle of such a window and lasts
+    // without a break is excused.
+    logic shortfall;
+    logic excused_q;
+    logic excused;
+
+    assign shortfall = 32'(token) < 32'(claimed);
+    assign excused   = started_q && excused_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        excused_q <= 1'b0;
+      end else begin
+        excused_q <= (boundary && budget_i < window_budget) || (excused && shortfall);
+      end
+    end
+
+    // cycles in a row in which an eviction has its lock and tokens but waits
+    logic evict_ready;
+    int unsigned evict_wait_q;
+
+    assign evict_ready = evict_any && credit_q != '0 &&
+        32'(token) >= 32'(count_q) + 32'd1 + 32'(want_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        evict_wait_q <= 0;
+      end else begin
+        evict_wait_q <= (evict_ready && !send_evict) ? evict_wait_q + 1 : 0;
+      end
+    end
+
+    a_empty_out_of_reset :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !started_q |-> pending_i[sm] == '0 && !queued_i[sm] && !queued_evict_i[sm])
+    else $error("bxw_binv_send: sm %0d has invalidations in the first cycle out of reset", sm);
+
     a_send_needs_credit_and_token :
     assert property (@(posedge clk_i) disable iff (!rst_ni) send[sm] |-> credit_q != '0 && token != '0)
     else $error("bxw_binv_send: sm %0d sent without a credit or token", sm);
@@ -229,10 +428,68 @@ module bxw_binv_send
     else
       $error("bxw_binv_send: sm %0d received more invalidations than its budget in one window", sm);
 
-    a_progress :
+    a_counted_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) == $countones(
+        counted_pending
+    ))
+    else
+      $error(
+          "bxw_binv_send: sm %0d counts %0d counted invalidations, the table holds %0d",
+          sm,
+          $sampled(
+              count_q
+          ),
+          $countones(
+              $sampled(counted_pending)
+          )
+      );
+
+    a_counted_covered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) excused || !shortfall)
+    else
+      $error(
+          "bxw_binv_send: sm %0d has %0d tokens for %0d counted invalidations",
+          sm,
+          $sampled(
+              token
+          ),
+          $sampled(
+              claimed
+          )
+      );
+
+    a_flags_present :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pending_i[sm] != '0 && credit_q != '0 && token != '0 |=> inv_valid_o[sm])
-    else $error("bxw_binv_send: sm %0d could send but did not", sm);
+        started_q |-> lock_q == (evict_any && credit_q != '0 &&
+                                 32'(token) >= 32'(count_q) + 32'd1 + 32'(want_q)) &&
+        admit_q[sm] == (!lock_q && 32'(token) >= 32'(count_q) + 32'd1 &&
+                        32'(credit_q) >= 32'(count_q) + 32'd1))
+    else $error("bxw_binv_send: sm %0d lock or admit flag disagrees with its state", sm);
+
+    a_evict_send_rule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_evict |-> lock_q && !counted_any && credit_q != '0 && 32'(token) >= 32'(claimed) + 32'd1)
+    else $error("bxw_binv_send: sm %0d sent an eviction invalidation outside its lock", sm);
+
+    // a counted invalidation with a link credit is on the port in the next cycle
+    logic counted_due_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counted_due_q <= 1'b0;
+      end else begin
+        counted_due_q <= counted_any && credit_q != '0 && !excused;
+      end
+    end
+
+    a_counted_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) counted_due_q |-> inv_valid_o[sm])
+    else $error("bxw_binv_send: sm %0d kept a counted invalidation with a link credit", sm);
+
+    a_evict_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        evict_ready && !send_evict |-> evict_wait_q < Jobs)
+    else $error("bxw_binv_send: sm %0d kept an eviction invalidation that its tokens allow", sm);
 
     a_grant_pending :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_o[sm] & ~pending_i[sm]) == '0)
@@ -249,11 +506,30 @@ module bxw_binv_send
     end
   end
 
-  assign token_low_o  = low != '0;
+  // A store refused only for the command in T4 can find its sm admitted again without an edge
+  // of the flag, so a refusal followed by an admitting flag, and every refill, also wake stores.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_last_q <= '0;
+      refused_q    <= '0;
+    end else begin
+      admit_last_q <= admit_q;
+      refused_q    <= refused_i;
+    end
+  end
+
+  assign admit_o = admit_q;
+  assign admit2_o = admit2_q;
+  assign unblock_o = (admit_q & ~admit_last_q) != '0 || (refused_q & admit_q) != '0 || boundary_q;
+  assign token_low_o = low != '0;
   assign sent_count_o = sent_count_q;
-  assign blocked_o    = blocked_q;
 
 `ifndef SYNTHESIS
+  a_boundary_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q |-> boundary_ahead_q == (window_left_q == '0))
+  else $error("bxw_binv_send: registered window boundary disagrees with the window counter");
+
   a_settings_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) budget_i != '0 && window_i != '0)
   else $error("bxw_binv_send: budget or window is zero");

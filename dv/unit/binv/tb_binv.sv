@@ -58,8 +58,11 @@ module tb_binv;
   logic                             rsp_ready;
   logic                             credit_return;
   logic                             unblock;
-  logic        [         NumSm-1:0] sm_blocked;
+  logic        [         NumSm-1:0] sm_admit;
+  logic        [         NumSm-1:0] sm_admit2;
+  logic        [         NumSm-1:0] refused;
   logic                             sm_unblock;
+  logic                             victim_counted;
   logic                             inv_valid           [NumSm];
   inv_t                             inv                 [NumSm];
   logic                             inv_credit          [NumSm];
@@ -87,6 +90,7 @@ module tb_binv;
       .job_status_o         (job_status),
       .victim_status_index_i(victim_status_index),
       .victim_status_o      (victim_status),
+      .victim_counted_o     (victim_counted),
       .job_ok_o             (job_ok),
       .job_index_o          (job_index),
       .evict_job_ok_o       (evict_job_ok),
@@ -110,7 +114,9 @@ module tb_binv;
       .rsp_ready_i          (rsp_ready),
       .credit_return_o      (credit_return),
       .unblock_o            (unblock),
-      .sm_blocked_o         (sm_blocked),
+      .sm_admit_o           (sm_admit),
+      .sm_admit2_o          (sm_admit2),
+      .refused_i            (refused),
       .sm_unblock_o         (sm_unblock),
       .inv_valid_o          (inv_valid),
       .inv_o                (inv),
@@ -133,7 +139,7 @@ module tb_binv;
   // the invalidations seen on the links
   bit                       job_live_valid    [ Jobs];
   bit                       job_store         [ Jobs];
-  bit                       job_credit        [ Jobs];
+  bit                       job_counted       [ Jobs];
   logic [LineAddrWidth-1:0] job_line          [ Jobs];
   logic [MaxSetIdWidth-1:0] job_set           [ Jobs];
   logic [        NumSm-1:0] job_send          [ Jobs];
@@ -175,12 +181,23 @@ module tb_binv;
   int                       budget_earlier;
   bit                       settings_fresh;
   bit                       low_expected;
-  // cycles in a row in which an sm could clearly take, or clearly not take, one more invalidation
-  int                       sm_free_run       [NumSm];
-  int                       sm_out_run        [NumSm];
-  logic [NumSm-1:0]         blocked_last;
+  int                       window_serial;
   int                       watch_sm;
   int                       watch_cycles      [    $];
+  int                       watch_counted     [int];
+  int                       watch_evict       [int];
+
+  // send rules per sm: the turn that refused stores ask for, and a shortfall of tokens that
+  // a lower budget excuses
+  bit                       want              [NumSm];
+  bit                       refused_window    [NumSm];
+  bit                       admitted_window   [NumSm];
+  bit                       excused           [NumSm];
+  logic [        NumSm-1:0] admit_seen;
+  logic [        NumSm-1:0] admit2_seen;
+  logic [        NumSm-1:0] named_last;
+  bit                       boundary_seen;
+  bit                       flags_known;
 
   // l1 of every sm
   typedef struct {
@@ -238,6 +255,7 @@ module tb_binv;
 
   typedef struct {
     bit                       valid;
+    bit                       once;
     bit                       create;
     bit                       store;
     logic [LineAddrWidth-1:0] line;
@@ -247,6 +265,9 @@ module tb_binv;
     int                       job;
   } plan_t;
   plan_t plan;
+  // what became of the last planned command: issued, or refused for the sms it names
+  bit    plan_issued;
+  bit    plan_refused;
 
   int    cycle;
   int    errors;
@@ -274,8 +295,17 @@ module tb_binv;
   int    cov_credit_with_send;
   int    cov_index_reused_early;
   int    cov_out_of_tokens;
-  int    cov_blocked;
+  int    cov_refused;
+  int    cov_refused_second;
+  int    cov_refused_wake;
   int    cov_unblocked;
+  int    cov_admit_second;
+  int    cov_lock;
+  int    cov_want;
+  int    cov_evict_sent;
+  int    cov_counted_sent;
+  int    cov_excused;
+  int    cov_victim_counted;
   int    cov_out_of_credits;
   int    cov_jobdone_full;
   int    cov_read_hold_refused;
@@ -348,14 +378,6 @@ module tb_binv;
     return count;
   endfunction
 
-  // the unit applies a command one cycle after it arrives, so the sms that it
-  // added cannot be sent in the cycle in which the model applies it
-  function automatic bit sm_pending(int s);
-    for (int j = 0; j < Jobs; j++)
-    if (job_live_valid[j] && job_send[j][s] && !job_fresh[j][s]) return 1'b1;
-    return 1'b0;
-  endfunction
-
   function automatic bit sm_owed(int s);
     for (int j = 0; j < Jobs; j++) if (job_live_valid[j] && job_send[j][s]) return 1'b1;
     return 1'b0;
@@ -366,6 +388,23 @@ module tb_binv;
     for (int j = 0; j < Jobs; j++) if (job_is_live(j)) candidates.push_back(j);
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic int random_counted_job();
+    int candidates[$];
+    for (int j = 0; j < Jobs; j++) if (job_is_live(j) && job_counted[j]) candidates.push_back(j);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  // sms of a counted command that T3 cannot admit in this cycle: an sm named by the counted
+  // command of the last cycle needs the second flag
+  function automatic logic [NumSm-1:0] not_admitted(logic [NumSm-1:0] sms);
+    return sms & ~((named_last & sm_admit2) | (~named_last & sm_admit));
+  endfunction
+
+  function automatic logic [NumSm-1:0] job_cover(int j);
+    return job_send[j] | job_ack[j];
   endfunction
 
   function automatic int pick_free_line();
@@ -405,6 +444,11 @@ module tb_binv;
   task automatic advance_model();
     int prev;
     int j;
+    bit opened;
+    bit choice_end;
+    int budget_before;
+    bit send_counted[NumSm];
+    bit send_evict[NumSm];
     int ack_count[Jobs];
     logic [NumSm-1:0] earlier[Jobs];
     logic [NumSm-1:0] acked[Jobs];
@@ -419,14 +463,102 @@ module tb_binv;
       budget_earlier = int'(budget);
       settings_fresh = 1'b0;
     end
+    opened = 1'b0;
+    budget_before = window_budget;
     if (cycle == window_start + window_length) begin
       window_start  = cycle;
       window_length = window_earlier;
       window_budget = budget_earlier;
       for (int s = 0; s < NumSm; s++) window_sent[s] = 0;
+      opened = 1'b1;
+      window_serial++;
     end
     window_earlier = int'(window);
     budget_earlier = int'(budget);
+
+    // Send rules of the last cycle, from the state that the unit held in it: tokens of the
+    // window of its choice (the port window of this cycle), link credits, counted and eviction
+    // invalidations in the table, and the counted ones of the registered command (fresh).
+    // The choice window of the last cycle ended there when the port window ends in this one.
+    choice_end = cycle == window_start + window_length - 1;
+    for (int s = 0; s < NumSm; s++) begin
+      int tokens;
+      int links;
+      int counted;
+      int queued;
+      bit evicting;
+      bit lock;
+      bit drop;
+      bit excuse;
+      bit refused_now;
+      bit admitted_now;
+      tokens   = tokens_left(s);
+      links    = credit[s];
+      counted  = 0;
+      queued   = 0;
+      evicting = 1'b0;
+      for (j = 0; j < Jobs; j++) begin
+        if (job_live_valid[j] && job_send[j][s]) begin
+          if (job_fresh[j][s]) queued += int'(job_counted[j]);
+          else if (job_counted[j]) counted++;
+          else evicting = 1'b1;
+        end
+      end
+      lock = evicting && links >= 1 && tokens - counted >= 1 + int'(want[s]);
+      if (lock) cov_lock++;
+      if (want[s]) cov_want++;
+      if (flags_known) begin
+        if (admit_seen[s] != (!lock && tokens - counted >= 1 && links - counted >= 1))
+          fail($sformatf(
+               "sm %0d admit flag %0d with %0d tokens, %0d link credits, %0d counted, lock %0d",
+               s,
+               admit_seen[s],
+               tokens,
+               links,
+               counted,
+               lock
+               ));
+        if (admit2_seen[s] != (!lock && tokens - counted >= 2 && links - counted >= 2))
+          fail($sformatf(
+               "sm %0d second admit flag %0d with %0d tokens, %0d link credits, %0d counted, lock %0d",
+               s,
+               admit2_seen[s],
+               tokens,
+               links,
+               counted,
+               lock
+               ));
+      end
+      send_counted[s] = counted > 0 && tokens >= 1 && links >= 1;
+      send_evict[s] = counted == 0 && evicting && lock && tokens - queued >= 1 && links >= 1;
+
+      // counted invalidations never outnumber the tokens, unless a lower budget opened the
+      // window and the shortfall has lasted since
+      drop = opened && window_budget < budget_before;
+      excuse = drop || excused[s];
+      if (tokens < counted + queued) begin
+        if (excuse) cov_excused++;
+        else
+          fail($sformatf(
+               "sm %0d has %0d tokens for %0d counted invalidations", s, tokens, counted + queued));
+      end
+      excused[s]   = excuse && tokens < counted + queued;
+
+      // the turn of the stores
+      refused_now  = refused[s];
+      admitted_now = job_valid && job_cmd.counted && job_cmd.sms[s];
+      if (choice_end) begin
+        want[s] = (refused_window[s] || refused_now) && !(admitted_window[s] || admitted_now);
+        refused_window[s] = 1'b0;
+        admitted_window[s] = 1'b0;
+      end else begin
+        want[s] = want[s] || refused_now;
+        refused_window[s] = refused_window[s] || refused_now;
+        admitted_window[s] = admitted_window[s] || admitted_now;
+      end
+    end
+    flags_known   = 1'b1;
+    boundary_seen = choice_end;
 
     // low budget of the last cycle, whose choice lands in this port window
     begin
@@ -450,11 +582,15 @@ module tb_binv;
     // invalidations chosen in the last cycle
     for (int s = 0; s < NumSm; s++) begin
       if (!inv_valid[s]) begin
-        if (sm_pending(s)) begin
-          if (credit[s] > 0 && tokens_left(s) > 0)
-            fail($sformatf("sm %0d could send but did not", s));
-          if (credit[s] > 0 && tokens_left(s) == 0) cov_out_of_tokens++;
-          if (credit[s] == 0 && tokens_left(s) > 0) cov_out_of_credits++;
+        if (send_counted[s]) fail($sformatf("sm %0d kept a counted invalidation it could send", s));
+        if (send_evict[s])
+          fail($sformatf("sm %0d kept an eviction invalidation under its lock", s));
+        for (j = 0; j < Jobs; j++) begin
+          if (job_live_valid[j] && job_send[j][s] && !job_fresh[j][s]) begin
+            if (credit[s] > 0 && tokens_left(s) == 0) cov_out_of_tokens++;
+            if (credit[s] == 0 && tokens_left(s) > 0) cov_out_of_credits++;
+            break;
+          end
         end
         continue;
       end
@@ -462,6 +598,17 @@ module tb_binv;
       if (j >= Jobs || !job_live_valid[j] || !job_send[j][s]) begin
         fail($sformatf("invalidation of job %0d to sm %0d, which it does not owe", j, s));
         continue;
+      end
+      if (job_counted[j]) begin
+        cov_counted_sent++;
+        if (!send_counted[s])
+          fail($sformatf("sm %0d sent a counted invalidation without a token or link credit", s));
+      end else begin
+        cov_evict_sent++;
+        if (!send_evict[s])
+          fail($sformatf(
+               "sm %0d sent an eviction invalidation outside its lock or ahead of counted ones", s
+               ));
       end
       if (job_fresh[j][s])
         fail($sformatf("invalidation of job %0d to sm %0d in the cycle of its command", j, s));
@@ -474,7 +621,11 @@ module tb_binv;
       credit[s]--;
       window_sent[s]++;
       sends++;
-      if (s == watch_sm) watch_cycles.push_back(cycle);
+      if (s == watch_sm) begin
+        watch_cycles.push_back(cycle);
+        if (job_counted[j]) watch_counted[window_serial]++;
+        else watch_evict[window_serial]++;
+      end
       if (window_sent[s] > window_budget)
         fail($sformatf(
              "sm %0d received %0d invalidations in the window opened at cycle %0d, budget %0d",
@@ -486,7 +637,7 @@ module tb_binv;
       if (window_length == 1) cov_window_one++;
       send_wait[j][s] = 0;
       for (int k = 0; k < Jobs; k++) begin
-        if (job_live_valid[k] && job_send[k][s]) begin
+        if (job_live_valid[k] && job_send[k][s] && job_counted[k] == job_counted[j]) begin
           send_wait[k][s]++;
           if (send_wait[k][s] > Jobs) fail($sformatf("job %0d waits too long for sm %0d", k, s));
         end
@@ -537,7 +688,7 @@ module tb_binv;
         if (index_free_from[j] == prev) cov_index_reused_early++;
         job_live_valid[j] = 1'b1;
         job_store[j]      = job_cmd.store;
-        job_credit[j]     = job_cmd.hold && !job_cmd.hold_read;
+        job_counted[j]    = job_cmd.counted;
         job_line[j]       = job_cmd.line;
         job_set[j]        = job_cmd.set;
         job_send[j]       = job_cmd.sms[NumSm-1:0];
@@ -554,7 +705,7 @@ module tb_binv;
         added = job_cmd.sms[NumSm-1:0] & ~earlier[j];
         job_send[j] |= added;
         job_fresh[j] = added;
-        if (job_cmd.hold && !job_cmd.hold_read) job_credit[j] = 1'b1;
+        if (job_cmd.counted) job_counted[j] = 1'b1;
         if ((earlier[j] & ~acked[j]) == '0 && acked[j] != '0) begin
           if (added != '0) cov_merge_keeps_alive++;
           else if (job_cmd.hold) cov_merge_into_death++;
@@ -761,40 +912,16 @@ module tb_binv;
       end
     end
 
-    // blocked sms, with a margin for the cycle the flag is late and for the choice window,
-    // which runs one cycle ahead of the port window
-    for (int s = 0; s < NumSm; s++) begin
-      bit waiting;
-      bit counted;
-      waiting = 1'b0;
-      counted = 1'b0;
-      for (int j = 0; j < Jobs; j++) if (job_live_valid[j] && job_send[j][s]) waiting = 1'b1;
-      for (int j = 0; j < Jobs; j++)
-        if (job_live_valid[j] && job_send[j][s] && job_credit[j]) counted = 1'b1;
-      if (!waiting && credit[s] >= 3 && tokens_left(s) >= 3 &&
-          window_start + window_length - cycle >= 3) begin
-        sm_free_run[s]++;
-      end else begin
-        sm_free_run[s] = 0;
-      end
-      if ((credit[s] == 0 || tokens_left(s) == 0) && counted &&
-          window_start + window_length - cycle >= 3) begin
-        sm_out_run[s]++;
-      end else begin
-        sm_out_run[s] = 0;
-      end
-
-      if (sm_free_run[s] >= 3 && sm_blocked[s])
-        fail($sformatf("sm %0d reported blocked with tokens, credits and nothing to send", s));
-      // this model drops a sent invalidation one cycle after the unit does
-      if (sm_out_run[s] >= 3 && !sm_blocked[s])
-        fail($sformatf("sm %0d reported free with a store invalidation and no token or link credit", s));
-      if (sm_blocked[s]) cov_blocked++;
+    // wakes of stores: an admit flag that rises, a refusal of an sm that the flag admits now,
+    // and the first cycle of a choice window
+    begin
+      bit expected;
+      expected = (sm_admit & ~admit_seen) != '0 || (refused & sm_admit) != '0 || boundary_seen;
+      if (sm_unblock != expected)
+        fail($sformatf("sm unblock %0d, expected %0d", sm_unblock, expected));
+      if (sm_unblock) cov_unblocked++;
+      if (sm_unblock && (sm_admit & ~admit_seen) == '0 && !boundary_seen) cov_refused_wake++;
     end
-    if (sm_unblock != ((blocked_last & ~sm_blocked) != '0))
-      fail("sm unblock pulse disagrees with the blocked flags");
-    if (sm_unblock) cov_unblocked++;
-    blocked_last = sm_blocked;
 
     // slots that should be on their way out
     for (int h = 0; h < Slots; h++) begin
@@ -826,29 +953,46 @@ module tb_binv;
     return command;
   endfunction
 
+  // a store or atomic that T3 cannot admit is replayed and reported
+  task automatic refuse(logic [NumSm-1:0] missing);
+    refused = refused | missing;
+    cov_refused++;
+    if ((missing & named_last & sm_admit) != '0) cov_refused_second++;
+  endtask
+
   task automatic random_command();
     int draw;
     int k;
     int j;
+    logic [NumSm-1:0] sms;
+    logic [NumSm-1:0] missing;
     job_cmd_t command;
     draw = $urandom_range(weight_store_create + weight_evict_create + weight_store_merge + weight_read - 1 +
                           weight_evict_merge);
 
     if (draw < weight_store_create) begin
       // store creating a job
-      if (store_outstanding >= Cfg.IssueCredits) return;
       k = pick_free_line();
       if (k < 0) return;
+      sms = random_sms(1'b1);
+      missing = not_admitted(sms);
+      if (missing != '0) begin
+        refuse(missing);
+        return;
+      end
+      if (store_outstanding >= Cfg.IssueCredits) return;
       if (!job_ok) begin
         fail("no job offered for a store that holds an issue credit");
         return;
       end
       if (free_slots() == 0) fail("no held slot left for a store that holds an issue credit");
-      command       = new_command(1'b1, int'(job_index), lines[k]);
-      command.store = 1'b1;
-      command.sms   = MaxSm'(random_sms(1'b1));
-      command.hold  = 1'b1;
-      command.held  = held_index;
+      if ((sms & named_last) != '0) cov_admit_second++;
+      command         = new_command(1'b1, int'(job_index), lines[k]);
+      command.store   = 1'b1;
+      command.counted = 1'b1;
+      command.sms     = MaxSm'(sms);
+      command.hold    = 1'b1;
+      command.held    = held_index;
       issue(command);
     end else if (draw < weight_store_create + weight_evict_create) begin
       // eviction creating a job
@@ -863,15 +1007,22 @@ module tb_binv;
       command.sms = MaxSm'(random_sms(1'b1));
       issue(command);
     end else if (draw < weight_store_create + weight_evict_create + weight_store_merge) begin
-      // store joining a job
-      if (store_outstanding >= Cfg.IssueCredits) return;
-      j = random_live_job();
+      // store joining a job, which is always a counted one, naming the sharers it does not cover
+      j = random_counted_job();
       if (j < 0) return;
-      command       = new_command(1'b0, j, job_line[j]);
-      command.store = 1'b1;
-      command.sms   = ($urandom_range(2) == 0) ? '0 : MaxSm'(random_sms(1'b0));
-      command.hold  = 1'b1;
-      command.held  = held_index;
+      sms = ($urandom_range(2) == 0) ? '0 : random_sms(1'b0) & ~job_cover(j);
+      missing = not_admitted(sms);
+      if (missing != '0) begin
+        refuse(missing);
+        return;
+      end
+      if (store_outstanding >= Cfg.IssueCredits) return;
+      command         = new_command(1'b0, j, job_line[j]);
+      command.store   = 1'b1;
+      command.counted = 1'b1;
+      command.sms     = MaxSm'(sms);
+      command.hold    = 1'b1;
+      command.held    = held_index;
       issue(command);
     end else if (draw < weight_store_create + weight_evict_create + weight_store_merge + weight_read) begin
       // read waiting for a job, from the ingress or as an mshr target
@@ -890,17 +1041,32 @@ module tb_binv;
       command.held      = held_index;
       issue(command);
     end else begin
-      // eviction of a line with a job
+      // eviction of a line with a job; it joins a counted job only when admitted
       j = random_live_job();
       if (j < 0) return;
-      command     = new_command(1'b0, j, job_line[j]);
-      command.sms = MaxSm'(random_sms(1'b0));
+      command = new_command(1'b0, j, job_line[j]);
+      if (job_counted[j]) begin
+        sms = random_sms(1'b0) & ~job_cover(j);
+        missing = not_admitted(sms);
+        if (missing != '0) begin
+          refuse(missing);
+          return;
+        end
+        command.counted = 1'b1;
+        command.sms     = MaxSm'(sms);
+      end else begin
+        command.sms = MaxSm'(random_sms(1'b0));
+      end
       issue(command);
     end
   endtask
 
   task automatic planned_command();
     job_cmd_t command;
+    if (plan.create && !plan.store && !evict_job_ok) begin
+      if (plan.once) plan.valid = 1'b0;
+      return;
+    end
     if (plan.create) begin
       if (!job_ok) begin
         fail("directed create found no job offered");
@@ -920,13 +1086,29 @@ module tb_binv;
     end else begin
       command = new_command(1'b0, plan.job, job_line[plan.job]);
     end
-    command.store     = plan.store;
-    command.sms       = MaxSm'(plan.sms);
-    command.hold      = plan.hold;
+    command.store = plan.store;
+    command.counted   = plan.create ? plan.store : plan.hold ? !plan.hold_read : job_counted[plan.job];
+    command.sms = MaxSm'(plan.sms);
+    command.hold = plan.hold;
     command.hold_read = plan.hold_read;
-    command.held      = held_index;
+    command.held = held_index;
+    if (command.counted) begin
+      logic [NumSm-1:0] missing;
+      missing = not_admitted(plan.sms);
+      if (missing != '0) begin
+        refuse(missing);
+        plan_refused = 1'b1;
+        if (plan.once) plan.valid = 1'b0;
+        return;
+      end
+      if (command.hold && store_outstanding >= Cfg.IssueCredits) begin
+        if (plan.once) plan.valid = 1'b0;
+        return;
+      end
+    end
     issue(command);
-    plan.valid = 1'b0;
+    plan_issued = 1'b1;
+    plan.valid  = 1'b0;
   endtask
 
   function automatic rsp_t random_response(bit read);
@@ -948,8 +1130,12 @@ module tb_binv;
   task automatic drive();
     int candidates[$];
 
+    named_last = (job_valid && job_cmd.counted) ? job_cmd.sms[NumSm-1:0] : '0;
     job_valid = 1'b0;
     job_cmd = '0;
+    refused = '0;
+    plan_issued = 1'b0;
+    plan_refused = 1'b0;
     held_valid = 1'b0;
 
     // l1 acknowledges and credit returns
@@ -1100,6 +1286,14 @@ module tb_binv;
         ) || (victim_status.live && int'(victim_status_index) != new_job &&
               victim_status.line != job_line[int'(victim_status_index)]))
       fail($sformatf("status of victim job %0d", victim_status_index));
+    if (victim_counted != (job_is_live(
+            int'(victim_status_index)
+        ) && job_counted[int'(victim_status_index)]))
+      fail($sformatf("class of victim job %0d", victim_status_index));
+    if (victim_counted) cov_victim_counted++;
+
+    admit_seen = sm_admit;
+    admit2_seen = sm_admit2;
 
     done_seen = job_done_valid;
     done_index = int'(job_done_index);
@@ -1126,7 +1320,8 @@ module tb_binv;
     bit any_inv;
     any_inv = 1'b0;
     for (int s = 0; s < NumSm; s++) any_inv |= inv_valid[s];
-    if (any_inv || rsp_valid || jobdone_valid || job_done_valid || credit_return || unblock || back_inv_count != '0)
+    if (any_inv || rsp_valid || jobdone_valid || job_done_valid || credit_return || unblock ||
+        back_inv_count != '0 || sm_admit != '0 || sm_admit2 != '0 || sm_unblock)
       fail($sformatf("outputs active %s", when));
   endtask
 
@@ -1146,13 +1341,19 @@ module tb_binv;
       slot_used[h] = 1'b0;
       slot_out[h]  = 1'b0;
     end
-    blocked_last = '0;
+    admit_seen = '0;
+    admit2_seen = '0;
+    named_last = '0;
+    boundary_seen = 1'b0;
+    flags_known = 1'b0;
     for (int s = 0; s < NumSm; s++) begin
       for (int t = 0; t < TagCount; t++) tag_busy[s][t] = 1'b0;
-      credit[s]      = Cfg.LinkCredits;
-      sm_free_run[s] = 0;
-      sm_out_run[s]  = 0;
-      window_sent[s] = 0;
+      credit[s]          = Cfg.LinkCredits;
+      want[s]            = 1'b0;
+      refused_window[s]  = 1'b0;
+      admitted_window[s] = 1'b0;
+      excused[s]         = 1'b0;
+      window_sent[s]     = 0;
       l1_invs[s].delete();
       l1_credits[s].delete();
       l1_buffer[s]     = 0;
@@ -1181,6 +1382,7 @@ module tb_binv;
   task automatic idle_inputs();
     job_valid           = 1'b0;
     job_cmd             = '0;
+    refused             = '0;
     held_valid          = 1'b0;
     held_slot           = '0;
     held_sm             = '0;
@@ -1225,6 +1427,7 @@ module tb_binv;
           if (!job_ok || !evict_job_ok) fail("no job offered in the first cycle after reset");
           plan = '{
               valid: 1'b1,
+              once: 1'b0,
               create: 1'b1,
               store: 1'b0,
               line: lines[$urandom_range(LineCount-1)],
@@ -1336,10 +1539,22 @@ module tb_binv;
       fail($sformatf("job %0d never sent to sm %0d", j, s));
   endtask
 
+  // a planned command that must go out in this cycle
+  task automatic step_issued(string what);
+    step();
+    if (!plan_issued) begin
+      fail($sformatf("%s was not issued in its cycle", what));
+      plan.valid = 1'b0;
+    end
+  endtask
+
+  // a create, which a store makes once T3 admits its sms
   task automatic create_job(logic [LineAddrWidth-1:0] line, logic [NumSm-1:0] sms, bit store,
                             output int j);
+    int waited;
     plan = '{
         valid: 1'b1,
+        once: 1'b0,
         create: 1'b1,
         store: store,
         line: line,
@@ -1348,7 +1563,15 @@ module tb_binv;
         hold_read: 1'b0,
         job: 0
     };
-    step();
+    waited = 0;
+    do begin
+      step();
+      waited++;
+    end while (!plan_issued && waited < 400);
+    if (!plan_issued) begin
+      fail("directed create never issued");
+      plan.valid = 1'b0;
+    end
     j = int'(job_cmd.index);
     step();
   endtask
@@ -1368,15 +1591,16 @@ module tb_binv;
     forced_ack_job[a] = j;
     plan = '{
         valid: 1'b1,
+        once: 1'b0,
         create: 1'b0,
         store: !read,
         line: lines[0],
-        sms: adds ? (NumSm'(1) << b) : (NumSm'(1) << a),
+        sms: read ? '0 : adds ? (NumSm'(1) << b) : (NumSm'(1) << a),
         hold: 1'b1,
         hold_read: read,
         job: j
     };
-    step();
+    step_issued("merge meeting the last acknowledge");
     l1_ack_on[a] = 1'b1;
     settle(60);
   endtask
@@ -1394,6 +1618,7 @@ module tb_binv;
     forced_ack_job[a] = j;
     plan = '{
         valid: 1'b1,
+        once: 1'b0,
         create: 1'b1,
         store: 1'b1,
         line: lines[2],
@@ -1402,9 +1627,10 @@ module tb_binv;
         hold_read: 1'b0,
         job: 0
     };
-    step();
+    step_issued("create in the cycle of a death");
     plan = '{
         valid: 1'b1,
+        once: 1'b0,
         create: 1'b1,
         store: 1'b1,
         line: lines[1],
@@ -1413,7 +1639,7 @@ module tb_binv;
         hold_read: 1'b0,
         job: 0
     };
-    step();
+    step_issued("create on the line of a dead job");
     l1_ack_on[a] = 1'b1;
     settle(60);
   endtask
@@ -1429,6 +1655,7 @@ module tb_binv;
     late_held_percent = 0;
     plan = '{
         valid: 1'b1,
+        once: 1'b0,
         create: 1'b0,
         store: 1'b0,
         line: lines[3],
@@ -1437,7 +1664,7 @@ module tb_binv;
         hold_read: 1'b1,
         job: j
     };
-    step();
+    step_issued("read held on a job");
     wait_for_send(j, a);
     settle(20);
     l1_ack_on[a] = 1'b1;
@@ -1474,8 +1701,11 @@ module tb_binv;
     int waited;
     a = $urandom_range(NumSm - 1);
     l1_credit_on[a] = 1'b0;
-    for (int k = 0; k < Cfg.LinkCredits + 3; k++) begin
+    for (int k = 0; k < Cfg.LinkCredits; k++) begin
       create_job(lines[5+k], NumSm'(1) << a, 1'b1, job);
+    end
+    for (int k = 0; k < 3; k++) begin
+      create_job(lines[5+Cfg.LinkCredits+k], NumSm'(1) << a, 1'b0, job);
     end
     waited = 0;
     while (credit[a] != 0 && waited < 200) begin
@@ -1502,7 +1732,110 @@ module tb_binv;
     settle(200);
   endtask
 
-  // jobs of low index keep coming back for one throttled sm while a job of
+  // One link credit left, a store admitted for it, and a second store in the next cycle refused
+  // by the second flag. A credit returns in that cycle, so the first flag stays up without an
+  // edge, and only the refusal can wake the second store.
+  task automatic directed_refused_wake();
+    int a;
+    int job;
+    int waited;
+    a = $urandom_range(NumSm - 1);
+    l1_credit_on[a] = 1'b0;
+    for (int k = 0; k < Cfg.LinkCredits - 1; k++) begin
+      create_job(lines[k], NumSm'(1) << a, 1'b1, job);
+    end
+    waited = 0;
+    while ((credit[a] != 1 || sm_owed(
+        a
+    )) && waited < 200) begin
+      step();
+      waited++;
+    end
+    settle(4);
+    if (credit[a] != 1 || !sm_admit[a] || sm_admit2[a])
+      fail($sformatf(
+           "refused wake: sm %0d has %0d link credits and flags %0d %0d",
+           a,
+           credit[a],
+           sm_admit[a],
+           sm_admit2[a]
+           ));
+    for (int pair = 0; pair < 2; pair++) begin
+      int k;
+      k = pick_free_line();
+      plan = '{
+          valid: 1'b1,
+          once: 1'b1,
+          create: 1'b1,
+          store: 1'b1,
+          line: lines[k],
+          sms: NumSm'(1) << a,
+          hold: 1'b1,
+          hold_read: 1'b0,
+          job: 0
+      };
+      if (pair == 1) forced_credit[a] = 1'b1;
+      step();
+      if (pair == 0 && !plan_issued) fail("refused wake: first store not admitted");
+      if (pair == 1 && !(plan_refused && inv_credit[a]))
+        fail("refused wake: second store not refused with a credit returning");
+    end
+    step();
+    if (!sm_unblock) fail("refused wake: no wake for the store refused by the second flag");
+    l1_credit_on[a] = 1'b1;
+    settle(60);
+  endtask
+
+  // Two stores admitted for one sm in the last two cycles of a choice window, and BUDGET
+  // lowered to one for the next window. The second counted invalidation has no token there and
+  // goes out in the window after.
+  task automatic directed_budget_drop();
+    localparam int DropWindow = 32;
+    int a;
+    int last_choice;
+    int excused_before;
+    int job;
+    a = $urandom_range(NumSm - 1);
+    budget = 16'd4;
+    window = 16'(DropWindow);
+    settle(3 * DropWindow);
+    while (cycle != window_start) step();
+    budget = 16'd1;
+    last_choice = window_start + window_length - 2;
+    excused_before = cov_excused;
+    while (cycle < last_choice - 2) step();
+    for (int pair = 0; pair < 2; pair++) begin
+      int k;
+      k = pick_free_line();
+      plan = '{
+          valid: 1'b1,
+          once: 1'b1,
+          create: 1'b1,
+          store: 1'b1,
+          line: lines[k],
+          sms: NumSm'(1) << a,
+          hold: 1'b1,
+          hold_read: 1'b0,
+          job: 0
+      };
+      step_issued("store at the end of the window");
+      if (pair == 1) job = int'(job_cmd.index);
+    end
+    wait_for_send(job, a);
+    if (cov_excused == excused_before)
+      fail("budget drop: no shortfall seen after the lower budget");
+    if (cycle != last_choice + 2 + DropWindow)
+      fail($sformatf(
+           "budget drop: second invalidation on the port in cycle %0d, expected %0d",
+           cycle,
+           last_choice + 2 + DropWindow
+           ));
+    standard_settings();
+    budget = 16'd256;
+    window = 16'd256;
+  endtask
+
+  // eviction jobs of low index keep coming back for one throttled sm while a job of
   // higher index waits for it
   task automatic directed_no_starvation();
     int a;
@@ -1511,13 +1844,13 @@ module tb_binv;
     int waiter_serial;
     int served_at;
     int others;
-    others = (Cfg.IssueCredits - 2 < 10) ? Cfg.IssueCredits - 2 : 10;
+    others = Cfg.EvictJobs - 2;
     a = $urandom_range(NumSm - 1);
     budget = 16'd1;
     window = 16'd4;
     ack_delay_max = 2;
     settle(300);
-    for (int k = 0; k <= others; k++) create_job(lines[k], NumSm'(1) << a, 1'b1, waiter);
+    for (int k = 0; k <= others; k++) create_job(lines[k], NumSm'(1) << a, 1'b0, waiter);
     waiter_serial = job_serial[waiter];
     served_at = -1;
     for (int c = 0; c < 600; c++) begin
@@ -1526,17 +1859,18 @@ module tb_binv;
       for (j = 0; j < Jobs; j++)
       if (j != waiter && job_is_live(j) && (job_send[j] | job_ack[j]) == (NumSm'(1) << a))
         live_for_a++;
-      if (live_for_a < others && store_outstanding < Cfg.IssueCredits) begin
+      if (live_for_a < others && evict_job_ok) begin
         int k;
         k = pick_free_line();
         if (k >= 0)
           plan = '{
               valid: 1'b1,
+              once: 1'b1,
               create: 1'b1,
-              store: 1'b1,
+              store: 1'b0,
               line: lines[k],
               sms: NumSm'(1) << a,
-              hold: 1'b1,
+              hold: 1'b0,
               hold_read: 1'b0,
               job: 0
           };
@@ -1549,6 +1883,112 @@ module tb_binv;
     end
     if (served_at < 0) fail($sformatf("job %0d starved on sm %0d", waiter, a));
     $display("tb_binv: throttled sm %0d served job %0d after %0d cycles", a, waiter, served_at);
+    standard_settings();
+    budget = 16'd256;
+    window = 16'd256;
+  endtask
+
+  // A small budget with evictions and stores that keep asking for one sm. A refused store
+  // waits for a wake of the hold queue and comes back a few cycles later. Stores refused in
+  // one window get a token in the next, so neither kind goes two windows without a turn.
+  task automatic directed_alternation(int budget_value, int window_value);
+    localparam int Windows = 24;
+    localparam int Settle = 2;
+    int a;
+    int first_window;
+    int store_ready;
+    bit store_waiting;
+    int stores;
+    int evictions;
+    int store_last;
+    int evict_last;
+
+    a = $urandom_range(NumSm - 1);
+    budget = 16'(budget_value);
+    window = 16'(window_value);
+    ack_delay_max = 3;
+    credit_delay_max = 3;
+    held_delay_max = 3;
+    late_held_percent = 0;
+    rsp_ready_percent = 100;
+    jobdone_ready_percent = 100;
+    settle(3 * window_value);
+    watch_sm = a;
+    watch_cycles.delete();
+    watch_counted.delete();
+    watch_evict.delete();
+    first_window  = window_serial + 1;
+    store_waiting = 1'b0;
+    store_ready   = cycle;
+
+    while (window_serial < first_window + Windows) begin
+      bit store_turn;
+      int evict_owed;
+      int k;
+      evict_owed = 0;
+      for (int j = 0; j < Jobs; j++)
+      if (job_live_valid[j] && !job_counted[j] && job_send[j][a]) evict_owed++;
+      store_turn = !store_waiting && cycle >= store_ready && store_outstanding < Cfg.IssueCredits;
+      k = pick_free_line();
+      if (k >= 0 && (store_turn || evict_owed < 2)) begin
+        plan = '{
+            valid: 1'b1,
+            once: 1'b1,
+            create: 1'b1,
+            store: store_turn,
+            line: lines[k],
+            sms: NumSm'(1) << a,
+            hold: store_turn,
+            hold_read: 1'b0,
+            job: 0
+        };
+      end
+      step();
+      if (store_turn && plan_refused) begin
+        store_waiting = 1'b1;
+      end else if (store_turn && plan_issued) begin
+        store_ready = cycle + $urandom_range(1, 4);
+      end else if (store_waiting && (sm_unblock || job_done_valid)) begin
+        store_waiting = 1'b0;
+        store_ready   = cycle + $urandom_range(3, 6);
+      end
+      plan.valid = 1'b0;
+    end
+
+    stores = 0;
+    evictions = 0;
+    store_last = 1;
+    evict_last = 1;
+    for (int w = first_window + Settle; w < first_window + Windows; w++) begin
+      int store_count;
+      int evict_count;
+      store_count = watch_counted.exists(w) ? watch_counted[w] : 0;
+      evict_count = watch_evict.exists(w) ? watch_evict[w] : 0;
+      if (store_count + store_last == 0)
+        fail($sformatf(
+             "budget %0d: no store invalidation to sm %0d in windows %0d and %0d",
+             budget_value,
+             a,
+             w - 1,
+             w
+             ));
+      if (evict_count + evict_last == 0)
+        fail($sformatf(
+             "budget %0d: no eviction invalidation to sm %0d in windows %0d and %0d",
+             budget_value,
+             a,
+             w - 1,
+             w
+             ));
+      stores += store_count;
+      evictions += evict_count;
+      store_last = store_count;
+      evict_last = evict_count;
+    end
+    $display(
+        "tb_binv: budget %0d window %0d on sm %0d, %0d store and %0d eviction invalidations in %0d windows",
+        budget_value, window_value, a, stores, evictions, Windows - Settle);
+    watch_sm = -1;
     standard_settings();
     budget = 16'd256;
     window = 16'd256;
@@ -1604,6 +2044,7 @@ module tb_binv;
         end
         plan = '{
             valid: 1'b1,
+            once: 1'b0,
             create: 1'b1,
             store: 1'b0,
             line: lines[k],
@@ -1761,8 +2202,16 @@ module tb_binv;
     directed_all_acks();
     directed_credit_with_send();
     drain("directed races");
+    directed_refused_wake();
+    drain("the refused wake");
+    directed_budget_drop();
+    drain("the budget drop");
     directed_no_starvation();
     drain("the throttled sm");
+    directed_alternation(1, 32);
+    drain("stores and evictions at budget one");
+    directed_alternation(2, 32);
+    drain("stores and evictions at budget two");
     directed_window_sweep();
     drain("the window sweep");
     directed_jobdone_full();
@@ -1786,7 +2235,10 @@ module tb_binv;
         cov_low_evictions == 0 || cov_rsp_stall == 0 ||
         cov_window_one == 0 || cov_reset_busy == 0 || cov_create_first_cycle < 2 || cov_table_full == 0 ||
         cov_waiter_served == 0 || cov_victim_hit == 0 || cov_victim_near_miss == 0 ||
-        cov_lookup_new_job == 0 || cov_status_new_job == 0 || cov_blocked == 0 || cov_unblocked == 0)
+        cov_lookup_new_job == 0 || cov_status_new_job == 0 || cov_unblocked == 0 ||
+        cov_refused == 0 || cov_refused_second == 0 || cov_refused_wake == 0 || cov_admit_second == 0 ||
+        cov_lock == 0 || cov_want == 0 || cov_evict_sent == 0 || cov_counted_sent == 0 ||
+        cov_excused == 0 || cov_victim_counted == 0)
       fail("a corner case was not reached");
 
     $display(
@@ -1809,7 +2261,12 @@ module tb_binv;
         cov_low_budget, cov_rsp_stall, cov_window_one, cov_reset_busy, cov_table_full);
     $display("tb_binv: lookups of a new job %0d status of a new job %0d", cov_lookup_new_job,
              cov_status_new_job);
-    $display("tb_binv: sm blocked %0d sm unblocked %0d", cov_blocked, cov_unblocked);
+    $display(
+        "tb_binv: refused %0d by the second flag %0d admitted by it %0d unblocked %0d by a refusal %0d",
+        cov_refused, cov_refused_second, cov_admit_second, cov_unblocked, cov_refused_wake);
+    $display(
+        "tb_binv: lock %0d want %0d counted sent %0d eviction sent %0d excused %0d victim counted %0d",
+        cov_lock, cov_want, cov_counted_sent, cov_evict_sent, cov_excused, cov_victim_counted);
     $display("tb_binv: waiter served %0d low on evictions alone %0d", cov_waiter_served,
              cov_low_evictions);
     $display("tb_binv: victim lookup hits %0d near misses %0d errors %0d", cov_victim_hit,

@@ -10,8 +10,11 @@ module binv_send_check
     input logic clk_i,
     input logic rst_ni,
     input logic [Jobs-1:0] pending_i[NumSm],
-    input logic [NumSm-1:0] queued_i,
     input logic [Jobs-1:0] counted_i,
+    input logic [NumSm-1:0] queued_i,
+    input logic [NumSm-1:0] queued_evict_i,
+    input logic [NumSm-1:0] admitted_i,
+    input logic [NumSm-1:0] refused_i,
     input logic [LineAddrWidth-1:0] job_line_i[Jobs],
     input logic inv_credit_i[NumSm],
     input logic [BudgetWidth-1:0] budget_i,
@@ -21,9 +24,12 @@ module binv_send_check
 
   localparam int unsigned JobIndexWidth = $clog2(Jobs);
   localparam int unsigned CreditWidth = $clog2(Cfg.LinkCredits + 1) + 1;
+  localparam int unsigned CountWidth = $clog2(Jobs + 1) + 1;
 
   logic [Jobs-1:0] sent[NumSm];
-  logic [NumSm-1:0] blocked;
+  logic [NumSm-1:0] admit;
+  logic [NumSm-1:0] admit2;
+  logic unblock;
   logic inv_valid[NumSm];
   inv_t inv[NumSm];
   logic token_low;
@@ -32,22 +38,27 @@ module binv_send_check
   bxw_binv_send #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (pending_i),
-      .queued_i    (queued_i),
-      .counted_i   (counted_i),
-      .job_line_i  (job_line_i),
-      .sent_o      (sent),
-      .blocked_o   (blocked),
-      .inv_valid_o (inv_valid),
-      .inv_o       (inv),
-      .inv_credit_i(inv_credit_i),
-      .budget_i    (budget_i),
-      .window_i    (window_i),
-      .low_mark_i  (low_mark_i),
-      .token_low_o (token_low),
-      .sent_count_o(sent_count)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pending_i     (pending_i),
+      .counted_i     (counted_i),
+      .queued_i      (queued_i),
+      .queued_evict_i(queued_evict_i),
+      .job_line_i    (job_line_i),
+      .sent_o        (sent),
+      .admit_o       (admit),
+      .admit2_o      (admit2),
+      .admitted_i    (admitted_i),
+      .refused_i     (refused_i),
+      .unblock_o     (unblock),
+      .inv_valid_o   (inv_valid),
+      .inv_o         (inv),
+      .inv_credit_i  (inv_credit_i),
+      .budget_i      (budget_i),
+      .window_i      (window_i),
+      .low_mark_i    (low_mark_i),
+      .token_low_o   (token_low),
+      .sent_count_o  (sent_count)
   );
 
   // reset in the first cycle only
@@ -111,18 +122,97 @@ module binv_send_check
     end
   end
 
+  // An invalidation chosen in a cycle is on the port in the next, so the window of the choice
+  // is the port window of the next cycle. It ends in this cycle when the port window ends in
+  // the next, and it opens in this cycle with a lower budget when the port window ends now
+  // and the next one takes less.
+  logic choice_end;
+  logic drop;
+
+  assign choice_end = last ? window_d1_q == 16'd1 : left == 16'd1;
+  assign drop = last && budget_d1_q < window_budget;
+
+  // The job table as the unit sees it. Send bits stay until they are sent, a job changes class
+  // only while it has none, and the only new bits are those of the command registered in the
+  // last cycle, one per sm that it adds.
+  logic [Jobs-1:0] pending_q[NumSm];
+  logic [Jobs-1:0] sent_q[NumSm];
+  logic [Jobs-1:0] counted_q;
+  logic [NumSm-1:0] queued_q;
+  logic [NumSm-1:0] queued_evict_q;
+  logic [NumSm-1:0] admit_q;
+  logic [NumSm-1:0] admit2_q;
+  logic [Jobs-1:0] kept_any;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      counted_q      <= '0;
+      queued_q       <= '0;
+      queued_evict_q <= '0;
+      admit_q        <= '0;
+      admit2_q       <= '0;
+      for (int unsigned sm = 0; sm < NumSm; sm++) begin
+        pending_q[sm] <= '0;
+        sent_q[sm]    <= '0;
+      end
+    end else begin
+      counted_q      <= counted_i;
+      queued_q       <= queued_i;
+      queued_evict_q <= queued_evict_i;
+      admit_q        <= admit;
+      admit2_q       <= admit2;
+      for (int unsigned sm = 0; sm < NumSm; sm++) begin
+        pending_q[sm] <= pending_i[sm];
+        sent_q[sm]    <= sent[sm];
+      end
+    end
+  end
+
+  always_comb begin
+    kept_any = '0;
+    for (int unsigned sm = 0; sm < NumSm; sm++) begin
+      kept_any = kept_any | (pending_q[sm] & ~sent_q[sm]);
+    end
+  end
+
+  a_class_kept :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) ((counted_i ^ counted_q) & kept_any) == '0);
+
+  // T3 names an sm in a counted command only when its flag admits it, the second flag when its
+  // counted command of the last cycle named the sm too
+  a_admission :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      (queued_i & ~((queued_q & admit2_q) | (~queued_q & admit_q))) == '0 &&
+      (queued_i & queued_evict_i) == '0);
+
+  // the expected choice of each sm, from the port windows, the l1 buffer and the table
+  logic [NumSm-1:0] exempt_q;
+
   for (genvar sm = 0; sm < NumSm; sm++) begin : gen_sm
     logic [CreditWidth-1:0] held_q;
     logic [CreditWidth-1:0] held;
     logic [BudgetWidth-1:0] received_q;
     logic [BudgetWidth-1:0] received;
-    logic expect_q;
     logic [JobIndexWidth-1:0] grant_index;
     logic grant_valid;
     logic [LineAddrWidth-1:0] grant_line_q;
     logic [JobIndexWidth-1:0] grant_index_q;
-    logic slice_credit;
-    logic slice_token;
+    logic [Jobs-1:0] kept;
+    logic [Jobs-1:0] fresh;
+    int tokens;
+    int links;
+    int counted;
+    int claimed;
+    logic evicting;
+    logic want_q;
+    logic refused_window_q;
+    logic admitted_window_q;
+    logic lock;
+    logic send_counted;
+    logic send_evict;
+    logic shortfall;
+    logic exempt;
+    logic [CountWidth-1:0] evict_wait_q;
 
     // invalidations in the l1 buffer, counted at the port
     assign held = held_q + CreditWidth'(inv_valid[sm]);
@@ -157,21 +247,95 @@ module binv_send_check
     a_window_budget :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !inv_valid[sm] || received < window_budget);
 
-    // a job with its send bit, a credit and a token is on the port in the next cycle,
-    // where the token is one of the window that holds that cycle
-    assign slice_credit = 32'(held) < Cfg.LinkCredits;
-    assign slice_token  = last || 32'(received) + 32'(inv_valid[sm]) < 32'(window_budget);
+    // table contract for this sm
+    assign kept  = pending_q[sm] & ~sent_q[sm];
+    assign fresh = pending_i[sm] & ~kept;
 
+    a_bits_kept :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) (kept & ~pending_i[sm]) == '0);
+
+    a_bits_added :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        fresh & counted_i
+    ) == 32'(queued_q[sm]) && $countones(
+        fresh & ~counted_i
+    ) == 32'(queued_evict_q[sm]));
+
+    // tokens of the window of the choice, link credits, and the counted invalidations of the
+    // table and of the registered command
+    assign tokens = last ? int'(budget_d1_q) : int'(window_budget) - int'(received) - int'(inv_valid[sm]);
+    assign links = Cfg.LinkCredits - int'(held);
+    assign counted = $countones(pending_i[sm] & counted_i);
+    assign claimed = counted + int'(queued_i[sm]);
+    assign evicting = (pending_i[sm] & ~counted_i) != '0;
+
+    // the turn of the stores
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        expect_q <= 1'b0;
+        want_q            <= 1'b0;
+        refused_window_q  <= 1'b0;
+        admitted_window_q <= 1'b0;
+      end else if (choice_end) begin
+        want_q <= (refused_window_q || refused_i[sm]) && !(admitted_window_q || admitted_i[sm]);
+        refused_window_q <= 1'b0;
+        admitted_window_q <= 1'b0;
       end else begin
-        expect_q <= pending_i[sm] != '0 && slice_credit && slice_token;
+        want_q            <= want_q || refused_i[sm];
+        refused_window_q  <= refused_window_q || refused_i[sm];
+        admitted_window_q <= admitted_window_q || admitted_i[sm];
       end
     end
 
-    a_progress :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !expect_q || inv_valid[sm]);
+    assign lock = evicting && links >= 1 && tokens - counted >= 1 + int'(want_q);
+    assign send_counted = counted > 0 && tokens >= 1 && links >= 1;
+    assign send_evict = counted == 0 && evicting && lock && tokens - claimed >= 1 && links >= 1;
+
+    // the flags of this cycle, from its state
+    a_flags :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first || admit[sm] == (!lock && tokens - counted >= 1 && links - counted >= 1) &&
+        admit2[sm] == (!lock && tokens - counted >= 2 && links - counted >= 2));
+
+    // counted invalidations first, with a token and a link credit; an eviction only under lock,
+    // with a token that no counted invalidation needs
+    a_send_rule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (sent[sm] & counted_i) == (send_counted ? sent[sm] : '0) &&
+        (sent[sm] & ~counted_i) == (send_evict ? sent[sm] : '0) &&
+        (sent[sm] != '0) == (send_counted || send_evict));
+
+    // Counted invalidations never outnumber the tokens, except from the first cycle of a
+    // window with a lower budget for as long as the shortfall lasts. So a counted invalidation
+    // with a link credit is sent at once.
+    assign shortfall = tokens < claimed;
+    assign exempt = drop || exempt_q[sm];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        exempt_q[sm] <= 1'b0;
+      end else begin
+        exempt_q[sm] <= exempt && shortfall;
+      end
+    end
+
+    a_token_cover :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !shortfall || exempt);
+
+    a_counted_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(counted > 0 && links >= 1 && !exempt) || (sent[sm] & counted_i) != '0);
+
+    // an eviction whose lock and tokens hold waits only for the counted invalidations ahead of it
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        evict_wait_q <= '0;
+      end else begin
+        evict_wait_q <= (lock && !send_evict) ? evict_wait_q + 1'b1 : '0;
+      end
+    end
+
+    a_evict_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(evict_wait_q) < Jobs);
 
     // the invalidation names a job that had its send bit, with that job's line
     always_comb begin
@@ -200,5 +364,27 @@ module binv_send_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !inv_valid[sm] || inv[sm].job == JobIdWidth'(grant_index_q) && inv[sm].line == grant_line_q);
   end
+
+  // a store refused for the command in T4, or by a lock, is woken when its sm admits again,
+  // and every refill wakes the waiting stores
+  logic [NumSm-1:0] refused_q;
+  logic [NumSm-1:0] admit_before_q;
+  logic choice_end_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      refused_q      <= '0;
+      admit_before_q <= '0;
+      choice_end_q   <= 1'b0;
+    end else begin
+      refused_q      <= refused_i;
+      admit_before_q <= admit;
+      choice_end_q   <= choice_end;
+    end
+  end
+
+  a_unblock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unblock == ((admit & ~admit_before_q) != '0 || (refused_q & admit) != '0 || choice_end_q));
 
 endmodule

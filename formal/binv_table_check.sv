@@ -29,6 +29,7 @@ module binv_table_check
     input logic [BudgetWidth-1:0] budget_i,
     input logic [BudgetWidth-1:0] window_i,
     input logic [BudgetWidth-1:0] low_mark_i,
+    input logic [NumSm-1:0] refused_i,
     input logic [3:0] watch_slot_i
 );
 
@@ -46,6 +47,7 @@ module binv_table_check
   logic [JobIdWidth-1:0] victim_cam_index;
   job_status_t job_status;
   job_status_t victim_status;
+  logic victim_counted;
   logic job_ok;
   logic [JobIdWidth-1:0] job_index;
   logic evict_job_ok;
@@ -61,7 +63,8 @@ module binv_table_check
   rsp_t rsp;
   logic credit_return;
   logic unblock;
-  logic [NumSm-1:0] sm_blocked;
+  logic [NumSm-1:0] sm_admit;
+  logic [NumSm-1:0] sm_admit2;
   logic sm_unblock;
   logic inv_valid[NumSm];
   inv_t inv[NumSm];
@@ -84,6 +87,7 @@ module binv_table_check
       .job_status_o         (job_status),
       .victim_status_index_i(victim_status_index_i),
       .victim_status_o      (victim_status),
+      .victim_counted_o     (victim_counted),
       .job_ok_o             (job_ok),
       .job_index_o          (job_index),
       .evict_job_ok_o       (evict_job_ok),
@@ -107,7 +111,9 @@ module binv_table_check
       .rsp_ready_i          (rsp_ready_i),
       .credit_return_o      (credit_return),
       .unblock_o            (unblock),
-      .sm_blocked_o         (sm_blocked),
+      .sm_admit_o           (sm_admit),
+      .sm_admit2_o          (sm_admit2),
+      .refused_i            (refused_i),
       .sm_unblock_o         (sm_unblock),
       .inv_valid_o          (inv_valid),
       .inv_o                (inv),
@@ -139,6 +145,7 @@ module binv_table_check
   // reference job table
   logic [Jobs-1:0] alloc_q;
   logic [Jobs-1:0] evict_q;
+  logic [Jobs-1:0] counted_q;
   logic [LineBits-1:0] line_q[Jobs];
   logic [NumSm-1:0] cover_q[Jobs];
   logic [NumSm-1:0] sent_q[Jobs];
@@ -179,9 +186,10 @@ module binv_table_check
         if (create && command_index == JobIndexWidth'(job)) begin
           alloc_q[job] <= 1'b1;
           evict_q[job] <= !job_cmd_i.store;
-          line_q[job]  <= command_line;
+          counted_q[job] <= job_cmd_i.counted;
+          line_q[job] <= command_line;
           cover_q[job] <= command_sms;
-          sent_q[job]  <= '0;
+          sent_q[job] <= '0;
           acked_q[job] <= '0;
         end else begin
           if (job_done_valid && job_done_index == JobIdWidth'(job)) begin
@@ -205,11 +213,31 @@ module binv_table_check
   end
 
   // T3 creates on the offered index for a line without a live job, with the set of
-  // its line, an sm to invalidate and, for a store, its store hold
+  // its line, an sm to invalidate and, for a store, its store hold and admission
   a_create :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !create || job_ok && job_cmd_i.index == job_index && !job_cam_hit && command_sms != '0 &&
-      (job_cmd_i.store || evict_job_ok) && (!job_cmd_i.store || job_cmd_i.hold && !job_cmd_i.hold_read));
+      (job_cmd_i.store || evict_job_ok) &&
+      (!job_cmd_i.store || job_cmd_i.hold && !job_cmd_i.hold_read && job_cmd_i.counted));
+
+  // T3 names an sm in a counted command only when its flag admits it, and the second flag when
+  // its counted command of the last cycle named the sm too
+  logic [NumSm-1:0] named_q;
+  logic [NumSm-1:0] named;
+
+  assign named = job_valid_i && job_cmd_i.counted ? command_sms : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      named_q <= '0;
+    end else begin
+      named_q <= named;
+    end
+  end
+
+  a_admission :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      (named & ~((named_q & sm_admit2) | (~named_q & sm_admit))) == '0);
 
   // T3 merges into the live job that the lookup found. A merge names sharers of the line,
   // and an sm covered by the job left the sharers when the job took it and cannot return
@@ -225,9 +253,23 @@ module binv_table_check
     end
   end
 
+  // Stores and atomics merge only into counted jobs, which are the live jobs of resident
+  // lines, and an eviction merge that names sms is counted exactly when the job is.
+  logic merge_counted;
+
+  always_comb begin
+    merge_counted = 1'b0;
+    for (int unsigned job = 0; job < Jobs; job++) begin
+      if (command_index == JobIndexWidth'(job)) begin
+        merge_counted = counted_q[job];
+      end
+    end
+  end
+
   a_merge :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !merge || job_cam_hit && job_cmd_i.index == job_cam_index && (command_sms & merge_cover) == '0);
+      !merge || job_cam_hit && job_cmd_i.index == job_cam_index && (command_sms & merge_cover) == '0 &&
+      (!job_cmd_i.counted || merge_counted) && (job_cmd_i.counted || command_sms == '0 || !merge_counted));
 
   // sharers are sms of the build, and lines differ in two bits only, which is all
   // the comparisons need
@@ -384,6 +426,88 @@ module binv_table_check
 
     a_credit_used :
     assume property (@(posedge clk_i) disable iff (!rst_ni) !inv_credit_i[sm] || buffered_q != '0);
+  end
+
+  // the class of the victim's live job, for an eviction merge at T3
+  logic victim_counted_expected;
+
+  always_comb begin
+    victim_counted_expected = 1'b0;
+    for (int unsigned job = 0; job < Jobs; job++) begin
+      if (victim_status_index_i == JobIdWidth'(job) && live[job] && counted_q[job]) begin
+        victim_counted_expected = 1'b1;
+      end
+    end
+  end
+
+  if (!Held) begin : gen_victim_counted
+    a_victim_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) victim_counted == victim_counted_expected);
+  end
+
+  // What the send unit is given: send bits stay until sent, a job changes class only while
+  // it has none, the registered command adds exactly the bits it reports, and its counted
+  // sms were admitted. The proof binv_send assumes these.
+  logic [Jobs-1:0] table_pending_q[NumSm];
+  logic [Jobs-1:0] table_sent_q[NumSm];
+  logic [Jobs-1:0] table_counted_q;
+  logic [NumSm-1:0] table_queued_q;
+  logic [NumSm-1:0] table_queued_evict_q;
+  logic [NumSm-1:0] table_admit_q;
+  logic [NumSm-1:0] table_admit2_q;
+  logic [Jobs-1:0] table_kept_any;
+  logic table_follows;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      table_counted_q      <= '0;
+      table_queued_q       <= '0;
+      table_queued_evict_q <= '0;
+      table_admit_q        <= '0;
+      table_admit2_q       <= '0;
+      for (int unsigned sm = 0; sm < NumSm; sm++) begin
+        table_pending_q[sm] <= '0;
+        table_sent_q[sm]    <= '0;
+      end
+    end else begin
+      table_counted_q      <= u_dut.counted_q;
+      table_queued_q       <= u_dut.queued;
+      table_queued_evict_q <= u_dut.queued_evict;
+      table_admit_q        <= sm_admit;
+      table_admit2_q       <= sm_admit2;
+      for (int unsigned sm = 0; sm < NumSm; sm++) begin
+        table_pending_q[sm] <= u_dut.pending[sm];
+        table_sent_q[sm]    <= u_dut.sent[sm];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [Jobs-1:0] kept;
+    logic [Jobs-1:0] fresh;
+    table_kept_any = '0;
+    for (int unsigned sm = 0; sm < NumSm; sm++) begin
+      table_kept_any = table_kept_any | (table_pending_q[sm] & ~table_sent_q[sm]);
+    end
+    table_follows = ((u_dut.counted_q ^ table_counted_q) & table_kept_any) == '0 &&
+        (u_dut.queued & ~((table_queued_q & table_admit2_q) | (~table_queued_q & table_admit_q))) == '0 &&
+        (u_dut.queued & u_dut.queued_evict) == '0;
+    for (int unsigned sm = 0; sm < NumSm; sm++) begin
+      kept  = table_pending_q[sm] & ~table_sent_q[sm];
+      fresh = u_dut.pending[sm] & ~kept;
+      if ((kept & ~u_dut.pending[sm]) != '0 || $countones(
+              fresh & u_dut.counted_q
+          ) != 32'(table_queued_q[sm]) || $countones(
+              fresh & ~u_dut.counted_q
+          ) != 32'(table_queued_evict_q[sm])) begin
+        table_follows = 1'b0;
+      end
+    end
+  end
+
+  if (!Held) begin : gen_send_contract
+    a_send_contract :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) table_follows);
   end
 
   if (!Held) begin : gen_free_acknowledged

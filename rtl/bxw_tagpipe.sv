@@ -41,9 +41,11 @@ module bxw_tagpipe
     output logic [LineAddrWidth-1:0] fill_end_line_o,
     output logic [LineAddrWidth-1:0] order_line_o,
     output logic [     SeqWidth-1:0] order_seq_o,
+    output logic [    SmIdWidth-1:0] order_sm_o,
     input  logic                     order_match_i,
     input  logic                     replay_waiting_i,
     input  logic                     evict_waiting_i,
+    input  logic                     hold_sm_waiting_i,
     output logic                     init_done_o,
 
     // mshr and write tracker lookup
@@ -99,6 +101,7 @@ module bxw_tagpipe
     input  logic     [     Cfg.NumSm-1:0] sm_admit_i,
     input  logic     [     Cfg.NumSm-1:0] sm_admit2_i,
     output logic     [     Cfg.NumSm-1:0] refused_o,
+    output logic     [     Cfg.NumSm-1:0] admitted_o,
     output logic                          job_valid_o,
     output job_cmd_t                      job_cmd_o,
 
@@ -151,6 +154,13 @@ module bxw_tagpipe
   function automatic logic [MaxFrameWidth-1:0] frame_of(logic [SetWidth-1:0] set,
                                                         logic [WayWidth-1:0] way);
     return MaxFrameWidth'({set, way});
+  endfunction
+
+  // Order across sms is free. An older op whose wait keeps only its own sm behind it, as the
+  // entries of the replay queues do, orders no op of another sm.
+  function automatic logic orders_sm(replay_wait_e wait_reason, logic [SmIdWidth-1:0] older_sm,
+                                     logic [SmIdWidth-1:0] sm);
+    return !(wait_reason inside {WaitSm, WaitCredit, WaitFill, WaitOrder}) || older_sm == sm;
   endfunction
 
   logic                                          advance;
@@ -481,6 +491,7 @@ module bxw_tagpipe
   // T2 order checks against the replay queues, which bxw_ingress compares, and the op ahead
   assign order_line_o = t2_op_q.line;
   assign order_seq_o = t2_op_q.seq;
+  assign order_sm_o = t2_op_q.req.sm;
 
   assign t2_same_set_ahead = t3_valid_q && t3_op_q.set == t2_op_q.set;
   assign t2_same_line_ahead = t3_valid_q && t3_op_q.line == t2_op_q.line;
@@ -492,9 +503,12 @@ module bxw_tagpipe
 
   // a replayed op can leave the queue just ahead of an older op of its line
   // that was sent back after it, and that op is then in T0
+  logic t2_behind_orders;
+
   assign t2_behind_is_older = seq_older(issue_op_i.seq, t2_op_q.seq);
+  assign t2_behind_orders = orders_sm(issue_op_i.replay_wait, issue_op_i.req.sm, t2_op_q.req.sm);
   assign t2_older_behind = issue_valid_i && issue_op_i.src != SrcMshr &&
-      issue_op_i.line == t2_op_q.line && t2_behind_is_older;
+      issue_op_i.line == t2_op_q.line && t2_behind_is_older && t2_behind_orders;
 
   // T2 lookups
   assign cam_line_o = t2_op_q.line;
@@ -583,9 +597,39 @@ module bxw_tagpipe
   // has only registered, so an sm that it names needs room for two invalidations.
   assign sm_admit = (t4_counted_sms_q & sm_admit2_i) | (~t4_counted_sms_q & sm_admit_i);
 
+  logic                         t3_sm_waiter;
+  logic         [Cfg.NumSm-1:0] sm_admit_op;
+  logic         [Cfg.NumSm-1:0] needed;
+  logic         [Cfg.NumSm-1:0] waiters_first_q;
+  logic         [Cfg.NumSm-1:0] waiters_served;
+  replay_wait_e                 t4_replay_wait_q;
+  logic         [SmIdWidth-1:0] t4_sm_q;
+  logic                         t4_orders;
+
+  // Stores that wait for an sm go first. While the bit of an sm is set, only a WaitSm replay
+  // from the hold queue is admitted for it, so the waiting stores, which leave the queue ahead
+  // of new requests, take its tokens before later stores do.
+  assign t3_sm_waiter = t3_op_q.src == SrcReplay && t3_op_q.replay_wait == WaitSm;
+  assign sm_admit_op = t3_sm_waiter ? sm_admit : sm_admit & ~waiters_first_q;
+
+  // A waiter ends the turn of each sm that it needs and is admitted for, even when another sm
+  // refuses it, so that a store waiting for one sm holds back no stores for the others. A
+  // refusal in the same cycle wins, and the bits fall once no WaitSm op is left in the hold queue
+  // or on its way from it.
+  assign waiters_served = t3_fire && t3_sm_waiter ? needed & sm_admit : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiters_first_q <= '0;
+    end else begin
+      waiters_first_q <= refused_o | (hold_sm_waiting_i ? waiters_first_q & ~waiters_served : '0);
+    end
+  end
+
   // the op in T4 was written to the replay queue after the T2 compare
+  assign t4_orders = t4_replayed_q && orders_sm(t4_replay_wait_q, t4_sm_q, t3_req.sm);
   assign older_replay = t3_replay_match_q || t3_older_behind_q ||
-                        (t3_same_line_ahead_q && t3_younger_than_ahead_q && t4_replayed_q);
+                        (t3_same_line_ahead_q && t3_younger_than_ahead_q && t4_orders);
 
   // resources
   assign append_ok = !status_i.closed && !status_i.full && (!t3_store || pool_ok_i) &&
@@ -671,7 +715,7 @@ module bxw_tagpipe
       .held_index_i        (held_index_i),
       .read_hold_ok_i      (read_hold_ok_i),
       .credit_ok_i         (credit_ok_i),
-      .sm_admit_i          (sm_admit),
+      .sm_admit_i          (sm_admit_op),
       .share_mode_i        (share_mode_i),
       .check_drop_i        (check_drop_i),
       .epoch_i             (epoch_i),
@@ -696,6 +740,7 @@ module bxw_tagpipe
       .cmd_o               (cmd_o),
       .credit_take_o       (credit_take_o),
       .refused_o           (refused_o),
+      .needed_o            (needed),
       .share_update_valid_o(share_update_valid_o),
       .mark_valid_o        (mark_valid_o),
       .events_o            (events_o)
@@ -716,6 +761,8 @@ module bxw_tagpipe
       t4_store_job_q <= 1'b0;
       t4_job_index_q <= '0;
       t4_replayed_q <= 1'b0;
+      t4_replay_wait_q <= WaitMshr;
+      t4_sm_q <= '0;
     end else if (advance) begin
       t4_we_q <= word_write;
       t4_set_q <= t3_set;
@@ -724,6 +771,8 @@ module bxw_tagpipe
       t4_store_job_q <= job_valid_o && job_cmd_o.create && job_cmd_o.store;
       t4_job_index_q <= JobIndexWidth'(job_cmd_o.index);
       t4_replayed_q <= replay_valid_o;
+      t4_replay_wait_q <= replay_wait;
+      t4_sm_q <= t3_req.sm;
     end
   end
 
@@ -733,12 +782,15 @@ module bxw_tagpipe
     end
   end
 
+  // sms of the counted command issued this cycle
+  assign admitted_o = job_valid_o && job_cmd_o.counted ? job_cmd_o.sms[Cfg.NumSm-1:0] : '0;
+
   // a frozen cycle issues no command, so this register follows every cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t4_counted_sms_q <= '0;
     end else begin
-      t4_counted_sms_q <= job_valid_o && job_cmd_o.counted ? job_cmd_o.sms[Cfg.NumSm-1:0] : '0;
+      t4_counted_sms_q <= admitted_o;
     end
   end
 
@@ -961,6 +1013,134 @@ module bxw_tagpipe
     replay_valid_o || alloc_valid_o || append_valid_o |-> retire_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid_o || mark_valid_o || share_update_valid_o |-> t3_fire);
+
+  // The op that left T3 last, kept apart from the T4 registers. It is the op ahead of the op
+  // now in T3 when that op entered T3 in the same cycle.
+  logic                             ahead_left_q;
+  logic                             left_replayed_q;
+  replay_wait_e                     left_wait_q;
+  logic         [    SmIdWidth-1:0] left_sm_q;
+  logic         [LineAddrWidth-1:0] left_line_q;
+  logic         [     SeqWidth-1:0] left_seq_q;
+  logic                             left_older;
+  logic                             left_sm_rule;
+  logic                             left_orders;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_left_q <= 1'b0;
+      left_replayed_q <= 1'b0;
+      left_wait_q <= WaitMshr;
+      left_sm_q <= '0;
+      left_line_q <= '0;
+      left_seq_q <= '0;
+    end else begin
+      if (advance) begin
+        ahead_left_q <= t3_valid_q;
+      end
+      if (t3_fire) begin
+        left_replayed_q <= replay_valid_o;
+        left_wait_q <= replay_op_o.replay_wait;
+        left_sm_q <= t3_req.sm;
+        left_line_q <= t3_op_q.line;
+        left_seq_q <= t3_op_q.seq;
+      end
+    end
+  end
+
+  assign left_older = seq_older(left_seq_q, t3_op_q.seq);
+  assign left_sm_rule = orders_sm(left_wait_q, left_sm_q, t3_req.sm);
+  assign left_orders = ahead_left_q && left_replayed_q && left_line_q == t3_op_q.line &&
+                       left_older && left_sm_rule;
+
+  // The older replay that was in T0 while the op now in T3 was in T2, if it was of the same
+  // line, with the wait it came back with.
+  logic                         behind_same_line_q;
+  replay_wait_e                 behind_wait_q;
+  logic         [SmIdWidth-1:0] behind_sm_q;
+  logic                         behind_sm_rule;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_same_line_q <= 1'b0;
+      behind_wait_q <= WaitMshr;
+      behind_sm_q <= '0;
+    end else if (t2_move) begin
+      behind_same_line_q <= issue_valid_i && issue_op_i.src == SrcReplay &&
+          issue_op_i.line == t2_op_q.line && t2_behind_is_older;
+      behind_wait_q <= issue_op_i.replay_wait;
+      behind_sm_q <= issue_op_i.req.sm;
+    end
+  end
+
+  assign behind_sm_rule = orders_sm(behind_wait_q, behind_sm_q, t3_req.sm);
+
+  // an op just replayed ahead orders an op of its line behind it only under the sm rule
+  replayed_ahead_orders :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t3_fire && t3_access_q && left_orders |-> replay_valid_o && replay_op_o.replay_wait == WaitOrder)
+  else $error("bxw_tagpipe: op passed an older op of its line replayed just ahead of it");
+
+  older_behind_orders :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t3_fire && t3_access_q && behind_same_line_q && behind_sm_rule |->
+      replay_valid_o && replay_op_o.replay_wait == WaitOrder)
+  else $error("bxw_tagpipe: op passed an older op of its line that came back right behind it");
+
+  // an op is sent back for order only behind an op of its sm or one that orders every sm
+  order_only_under_sm_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t3_fire && t3_access_q && replay_valid_o && replay_op_o.replay_wait == WaitOrder |->
+      t3_replay_match_q || left_orders || (behind_same_line_q && behind_sm_rule))
+  else $error("bxw_tagpipe: op sent back for order behind a waiter of another sm");
+
+  // the turn bits, one cycle on
+  logic [Cfg.NumSm-1:0] refused_last_q;
+  logic [Cfg.NumSm-1:0] first_last_q;
+  logic [Cfg.NumSm-1:0] served_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_last_q <= '0;
+      first_last_q   <= '0;
+      served_last_q  <= '0;
+    end else begin
+      refused_last_q <= refused_o;
+      first_last_q   <= waiters_first_q;
+      served_last_q  <= t3_fire && t3_sm_waiter ? needed & sm_admit : '0;
+    end
+  end
+
+  // waiters first: only a WaitSm replay is admitted for an sm whose bit is set
+  waiters_go_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admitted_o != '0 && !t3_sm_waiter |-> (admitted_o & waiters_first_q) == '0)
+  else $error("bxw_tagpipe: store admitted for an sm that waiting stores have the turn of");
+
+  refusals_report_the_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t3_fire && !t3_sm_waiter |-> (needed & sm_admit & waiters_first_q) == (refused_o & sm_admit))
+  else $error("bxw_tagpipe: op refused for the turn of waiters without reporting the sm");
+
+  refusal_gives_waiters_the_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (waiters_first_q & refused_last_q) == refused_last_q)
+  else $error("bxw_tagpipe: refused sm did not pass the turn to waiting stores");
+
+  turn_taken_only_by_refusal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (waiters_first_q & ~first_last_q & ~refused_last_q) == '0)
+  else $error("bxw_tagpipe: waiters took the turn of an sm without a refusal");
+
+  served_waiter_ends_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (waiters_first_q & served_last_q & ~refused_last_q) == '0)
+  else $error("bxw_tagpipe: turn kept after the waiter needing the sm was admitted for it");
+
+  turn_ends_without_waiters :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !hold_sm_waiting_i && refused_o == '0 |=> waiters_first_q == '0)
+  else $error("bxw_tagpipe: turn kept with no WaitSm op left");
 
   // only T2 and the ingress are marked, which holds because a failed fill-done pass retags
   fill_error_holds_same_line :

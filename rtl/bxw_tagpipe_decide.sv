@@ -92,6 +92,7 @@ module bxw_tagpipe_decide
     output data_cmd_t                        cmd_o,
     output logic                             credit_take_o,
     output logic         [    Cfg.NumSm-1:0] refused_o,
+    output logic         [    Cfg.NumSm-1:0] needed_o,
     output logic                             share_update_valid_o,
     output logic                             mark_valid_o,
     output events_t                          events_o
@@ -330,6 +331,7 @@ module bxw_tagpipe_decide
   end
 
   assign refused = request ? counted_sms & ~sm_admit_i : '0;
+  assign needed_o = request ? counted_sms : '0;
 
   // only a held store or atomic from the ingress takes an issue credit, once admitted
   assign credit_need = request && store_counted;
@@ -338,9 +340,10 @@ module bxw_tagpipe_decide
   always_comb begin
     outcome = outcome_found;
     replay_wait_o = wait_found;
+    // an eviction merge waits in its own sm's places too, so it holds back no other sm's miss
     if (refused != '0) begin
       outcome = OutcomeReplay;
-      replay_wait_o = evict_counted ? WaitEvictJob : WaitSm;
+      replay_wait_o = WaitSm;
     end else if (credit_wait) begin
       outcome = OutcomeReplay;
       replay_wait_o = WaitCredit;
@@ -791,7 +794,7 @@ module bxw_tagpipe_decide
 
   refused_op_waits_bare :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    refused_o != '0 |-> replay_o && replay_wait_o inside {WaitSm, WaitEvictJob} &&
+    refused_o != '0 |-> replay_o && replay_wait_o == WaitSm &&
       !credit_take_o && !job_valid_o && !cmd_valid_o && !allocate_o && !append_o)
   else $error("bxw_tagpipe: refused op took a credit or sent a command");
 

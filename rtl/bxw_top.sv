@@ -113,9 +113,11 @@ module bxw_top
   logic                                     credit_ok;
   logic         [        LineAddrWidth-1:0] order_line;
   logic         [             SeqWidth-1:0] order_seq;
+  logic         [            SmIdWidth-1:0] order_sm;
   logic                                     order_match;
   logic                                     replay_waiting;
   logic                                     evict_waiting;
+  logic                                     hold_sm_waiting;
   logic                                     init_done;
 
   // tag pipeline and mshr
@@ -324,33 +326,35 @@ module bxw_top
       .Cfg  (Cfg),
       .req_t(req_t)
   ) u_ingress (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .req_valid_i     (req_valid_i),
-      .req_ready_o     (req_ready_o),
-      .req_i           (req_i),
-      .issue_valid_o   (issue_valid),
-      .issue_op_o      (issue_op),
-      .issue_ready_i   (issue_ready),
-      .replay_valid_i  (replay_valid),
-      .replay_op_i     (replay_op),
-      .retire_i        (retire),
-      .credit_return_i (credit_return),
-      .credit_take_i   (credit_take),
-      .credit_ok_o     (credit_ok),
-      .fill_end_i      (fill_end),
-      .fill_error_i    (fill_error),
-      .fill_end_line_i (fill_end_line),
-      .order_line_i    (order_line),
-      .order_seq_i     (order_seq),
-      .order_match_o   (order_match),
-      .replay_waiting_o(replay_waiting),
-      .evict_waiting_o (evict_waiting),
-      .init_done_i     (init_done),
-      .unblock_i       (unblock),
-      .pool_release_i  (pool_released),
-      .hold_release_i  (binv_unblock),
-      .sm_unblock_i    (sm_wake)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .req_valid_i      (req_valid_i),
+      .req_ready_o      (req_ready_o),
+      .req_i            (req_i),
+      .issue_valid_o    (issue_valid),
+      .issue_op_o       (issue_op),
+      .issue_ready_i    (issue_ready),
+      .replay_valid_i   (replay_valid),
+      .replay_op_i      (replay_op),
+      .retire_i         (retire),
+      .credit_return_i  (credit_return),
+      .credit_take_i    (credit_take),
+      .credit_ok_o      (credit_ok),
+      .fill_end_i       (fill_end),
+      .fill_error_i     (fill_error),
+      .fill_end_line_i  (fill_end_line),
+      .order_line_i     (order_line),
+      .order_seq_i      (order_seq),
+      .order_sm_i       (order_sm),
+      .order_match_o    (order_match),
+      .replay_waiting_o (replay_waiting),
+      .evict_waiting_o  (evict_waiting),
+      .hold_sm_waiting_o(hold_sm_waiting),
+      .init_done_i      (init_done),
+      .unblock_i        (unblock),
+      .pool_release_i   (pool_released),
+      .hold_release_i   (binv_unblock),
+      .sm_unblock_i     (sm_wake)
   );
 
   // tag pipeline
@@ -378,9 +382,11 @@ module bxw_top
       .fill_end_line_o      (fill_end_line),
       .order_line_o         (order_line),
       .order_seq_o          (order_seq),
+      .order_sm_o           (order_sm),
       .order_match_i        (order_match),
       .replay_waiting_i     (replay_waiting),
       .evict_waiting_i      (evict_waiting),
+      .hold_sm_waiting_i    (hold_sm_waiting),
       .init_done_o          (tagpipe_init_done),
       .cam_line_o           (cam_line),
       .cam_hit_i            (cam_hit),
@@ -429,6 +435,9 @@ module bxw_top
       .sm_admit_i           (sm_admit),
       .sm_admit2_i          (sm_admit2),
       .refused_o            (refused),
+      // verilator lint_off PINCONNECTEMPTY
+      .admitted_o           (),
+      // verilator lint_on PINCONNECTEMPTY
       .job_valid_o          (job_valid),
       .job_cmd_o            (job_cmd),
       .jobdone_valid_i      (jobdone_valid),
@@ -458,7 +467,7 @@ module bxw_top
   assign unblock = mshr_unblock || tagpipe_unblock || binv_unblock;
 
   // hold queue wakes and credit returns
-  assign sm_wake = sm_unblock || job_done_valid;
+  assign sm_wake = sm_unblock;
   assign credit_return = CreditReturnWidth'(binv_credit_return);
 
   // invalidation jobs, credits, budgets and held responses

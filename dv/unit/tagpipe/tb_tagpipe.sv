@@ -45,17 +45,22 @@ module tb_tagpipe;
   logic [Cfg.NumSm-1:0] sm_admit;
   logic [Cfg.NumSm-1:0] sm_admit2;
   logic [Cfg.NumSm-1:0] refused;
+  logic [Cfg.NumSm-1:0] admitted;
   logic fill_end;
   logic fill_error;
   logic [LineAddrWidth-1:0] fill_end_line;
   logic replay_entry_valid[replay_entries(Cfg)];
   logic [LineAddrWidth-1:0] replay_entry_line[replay_entries(Cfg)];
   logic [SeqWidth-1:0] replay_entry_seq[replay_entries(Cfg)];
+  logic [SmIdWidth-1:0] replay_entry_sm[replay_entries(Cfg)];
+  replay_wait_e replay_entry_wait[replay_entries(Cfg)];
   logic [LineAddrWidth-1:0] order_line;
   logic [SeqWidth-1:0] order_seq;
+  logic [SmIdWidth-1:0] order_sm;
   logic order_match;
   logic replay_waiting;
   logic evict_waiting;
+  logic hold_sm_waiting;
   logic init_done;
   logic [LineAddrWidth-1:0] cam_line;
   logic cam_hit;
@@ -144,9 +149,11 @@ module tb_tagpipe;
       .fill_end_line_o      (fill_end_line),
       .order_line_o         (order_line),
       .order_seq_o          (order_seq),
+      .order_sm_o           (order_sm),
       .order_match_i        (order_match),
       .replay_waiting_i     (replay_waiting),
       .evict_waiting_i      (evict_waiting),
+      .hold_sm_waiting_i    (hold_sm_waiting),
       .init_done_o          (init_done),
       .cam_line_o           (cam_line),
       .cam_hit_i            (cam_hit),
@@ -192,6 +199,7 @@ module tb_tagpipe;
       .sm_admit_i           (sm_admit),
       .sm_admit2_i          (sm_admit2),
       .refused_o            (refused),
+      .admitted_o           (admitted),
       .job_valid_o          (job_valid),
       .job_cmd_o            (job_cmd),
       .share_lookup_valid_o (share_lookup_valid),
@@ -304,6 +312,8 @@ module tb_tagpipe;
   typedef struct {
     logic [LineAddrWidth-1:0] line;
     logic [SeqWidth-1:0]      seq;
+    logic [SmIdWidth-1:0]     sm;
+    replay_wait_e             replay_wait;
     longint                   removed;
   } gone_t;
 
@@ -333,6 +343,19 @@ module tb_tagpipe;
   // sms of the counted job command of the last cycle, and the admission that applies now
   logic [Cfg.NumSm-1:0] counted_last;
   logic [Cfg.NumSm-1:0] admit_now;
+  // turn of the waiting stores per sm, as bits known to be set and bits that may be set (a
+  // refused victim merge of a waiter can leave the choice of victim open)
+  logic [Cfg.NumSm-1:0] turn_known;
+  logic [Cfg.NumSm-1:0] turn_maybe;
+  // for the op leaving T3: turn bits that refuse it for certain and perhaps, the sms it needs
+  // when it reached admission, and the turns it ends as a waiter
+  logic [Cfg.NumSm-1:0] turn_block;
+  logic [Cfg.NumSm-1:0] turn_block_maybe;
+  bit turn_waiter;
+  bit turn_decided;
+  logic [Cfg.NumSm-1:0] turn_needs;
+  logic [Cfg.NumSm-1:0] served_sure;
+  logic [Cfg.NumSm-1:0] served_maybe;
   int replay_reasons[9];
   int ops_left;
   int errors;
@@ -377,6 +400,9 @@ module tb_tagpipe;
   int refused_removes;
   int refused_merges;
   int refused_second;
+  int turn_refusals;
+  int turn_serves;
+  int foreign_passes;
   int target_writes;
   int tracked_descriptors;
   int hinted_descriptors;
@@ -404,6 +430,8 @@ module tb_tagpipe;
     logic [Cfg.NumSm-1:0]      sm_admit;
     logic [Cfg.NumSm-1:0]      sm_admit2;
     logic [Cfg.NumSm-1:0]      refused;
+    logic [Cfg.NumSm-1:0]      admitted;
+    logic                      hold_sm_waiting;
     logic                      fill_end;
     logic                      fill_error;
     logic [LineAddrWidth-1:0]  fill_end_line;
@@ -479,18 +507,87 @@ module tb_tagpipe;
     return distance[SeqWidth-1];
   endfunction
 
+  // Order across sms is free: an older op that waits for an sm, a credit, a fill or for order
+  // keeps only later ops of its own sm behind it
+  function automatic bit orders(replay_wait_e reason, logic [SmIdWidth-1:0] older_sm,
+                                logic [SmIdWidth-1:0] sm);
+    return !(reason inside {WaitSm, WaitCredit, WaitFill, WaitOrder}) || older_sm == sm;
+  endfunction
+
   // the ingress compare of the op in T2 against the modelled replay queues
   always_comb begin
     order_match = 1'b0;
     for (int i = 0; i < replay_entries(Cfg); i++) begin
       order_match |= replay_entry_valid[i] && replay_entry_line[i] == order_line &&
-          older(replay_entry_seq[i], order_seq);
+          older(replay_entry_seq[i], order_seq) &&
+          orders(replay_entry_wait[i], replay_entry_sm[i], order_sm);
     end
   end
 
   function automatic logic [Cfg.NumSm-1:0] sm_bit(logic [SmIdWidth-1:0] sm);
     return Cfg.NumSm'(1) << sm;
   endfunction
+
+  // the refusal of the op leaving T3 for the sms it needs, as seen on the outputs when the model
+  // allows it
+  function automatic logic [Cfg.NumSm-1:0] refusal_of(logic [Cfg.NumSm-1:0] needs);
+    logic [Cfg.NumSm-1:0] sure;
+    logic [Cfg.NumSm-1:0] may;
+    sure = needs & (~admit_now | turn_block);
+    may  = needs & (~admit_now | turn_block_maybe);
+    return ((s.refused & ~may) == '0 && (sure & ~s.refused) == '0) ? s.refused : sure;
+  endfunction
+
+  function automatic bit refused_as(logic [Cfg.NumSm-1:0] needs);
+    return s.refused != '0 && refusal_of(needs) == s.refused;
+  endfunction
+
+  function automatic bit sm_waiter_in_flight();
+    foreach (inflight[i]) begin
+      if (inflight[i].op.op_type == OpRequest && inflight[i].op.src == SrcReplay &&
+          inflight[i].op.replay_wait == WaitSm) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The turn bits after the op that left T3, every cycle. A waiter ends the turn of each sm it
+  // needs and is admitted for, any other op that reached admission shows the bits of the
+  // admitted sms it needs, a refusal sets its bits, and all fall without waiters.
+  task automatic turn_update();
+    if (turn_decided) begin
+      if (turn_waiter) begin
+        served_sure  |= turn_needs & admit_now;
+        served_maybe |= turn_needs & admit_now;
+        if ((turn_needs & admit_now & turn_maybe) != '0) turn_serves++;
+      end else begin
+        turn_maybe &= ~(turn_needs & admit_now & ~s.refused);
+        turn_known |= turn_needs & admit_now & s.refused;
+      end
+    end
+    if (!turn_waiter && (s.refused & admit_now) != '0) turn_refusals++;
+    if (s.hold_sm_waiting) begin
+      turn_known = (turn_known & ~served_maybe) | s.refused;
+      turn_maybe = (turn_maybe & ~served_sure) | s.refused;
+    end else begin
+      turn_known = s.refused;
+      turn_maybe = s.refused;
+    end
+    expect_true((turn_known & ~turn_maybe) == '0, "turn model: known bits outside the possible ones");
+    turn_decided = 1'b0;
+    turn_waiter = 1'b0;
+    turn_needs = '0;
+    turn_block = '0;
+    turn_block_maybe = '0;
+    served_sure = '0;
+    served_maybe = '0;
+  endtask
+
+  task automatic turn_reaches(logic [Cfg.NumSm-1:0] needs);
+    turn_decided = 1'b1;
+    turn_needs   = needs;
+  endtask
 
   // mshr lookups
   always_comb begin
@@ -688,13 +785,10 @@ module tb_tagpipe;
   endfunction
 
   function automatic bit line_replayed_since(op_t op, longint accepted);
-    foreach (replays[i]) begin
-      if (replays[i].op.line == op.line && older(replays[i].op.seq, op.seq)) return 1'b1;
-    end
+    if (line_queued(op)) return 1'b1;
     foreach (gone[i]) begin
-      if (gone[i].removed >= accepted && gone[i].line == op.line && older(
-              gone[i].seq, op.seq
-          )) begin
+      if (gone[i].removed >= accepted && gone[i].line == op.line && older(gone[i].seq, op.seq) &&
+          orders(gone[i].replay_wait, gone[i].sm, op.req.sm)) begin
         return 1'b1;
       end
     end
@@ -710,7 +804,21 @@ module tb_tagpipe;
 
   function automatic bit line_queued(op_t op);
     foreach (replays[i]) begin
-      if (replays[i].op.line == op.line && older(replays[i].op.seq, op.seq)) return 1'b1;
+      if (replays[i].op.line == op.line && older(replays[i].op.seq, op.seq) &&
+          orders(replays[i].op.replay_wait, replays[i].op.req.sm, op.req.sm)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // an older entry of the line that waits for another sm, which the rule lets the op pass
+  function automatic bit line_queued_foreign(op_t op);
+    foreach (replays[i]) begin
+      if (replays[i].op.line == op.line && older(replays[i].op.seq, op.seq) &&
+          !orders(replays[i].op.replay_wait, replays[i].op.req.sm, op.req.sm)) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -740,8 +848,13 @@ module tb_tagpipe;
     return op.op_type == OpRequest && op.fill_live && op.line == line;
   endfunction
 
+  // every store or atomic that met the failed fill is answered with an error, except a
+  // system-scope atomic, which memory performs
   function automatic op_t end_fill(op_t op, bit error);
-    if (error && op.req.scope == ScopeSystem && op.req.kind == ReqWrite) op.fill_failed = 1'b1;
+    if (error && (op.req.kind == ReqWrite ||
+                  (op.req.kind == ReqAtomic && op.req.scope != ScopeSystem))) begin
+      op.fill_failed = 1'b1;
+    end
     op.fill_live = 1'b0;
     return op;
   endfunction
@@ -993,10 +1106,12 @@ module tb_tagpipe;
         hold,
         hold_read
         ));
-    // a counted command names only sms admitted in its cycle
+    // a counted command names only sms admitted in its cycle, and no sm whose turn waiters have
     if (counted) begin
       expect_true((sms & ~admit_now) == '0, $sformatf(
                   "%s: counted job names sms %0h, admitted %0h", name, sms, admit_now));
+      expect_true((sms & turn_block) == '0, $sformatf(
+                  "%s: counted job names sms %0h, waiters have the turn of %0h", name, sms, turn_block));
     end
   endtask
 
@@ -1065,6 +1180,7 @@ module tb_tagpipe;
 
     others = model[set][way].sharers & ~requester;
     held_write = write && (job >= 0 || others != '0);
+    if (request && write) turn_reaches(others);
     // a request takes its credit here exactly when it is held on a job, and a store or atomic
     // target never meets another sharer or a live job
     credit = request && held_write;
@@ -1304,9 +1420,17 @@ module tb_tagpipe;
     exposed_pending = exposable && index >= 0 && !m_closed[index] &&
         (others != '0 || read_of_other(index, op.req.sm));
     failed_write = write && !system_atomic && op.fill_failed;
+    // only a WaitSm replay from the hold queue is admitted for an sm whose turn waiters have
+    turn_waiter = op.src == SrcReplay && op.replay_wait == WaitSm;
+    turn_block = turn_waiter ? '0 : turn_known;
+    turn_block_maybe = turn_waiter ? '0 : turn_maybe;
     $sformat(name, "seq %0h line %0h %s", op.seq, op.line, op.req.kind.name());
     expect_true(s.retire, {name, ": no retire"});
     expect_true(s.replay_valid && !fetch || s.refused == '0, {name, ": sms refused"});
+    if (!(s.replay_valid && s.replay_op.replay_wait == WaitOrder) && line_queued_foreign(op) &&
+        !line_queued(op)) begin
+      foreign_passes++;
+    end
     expect_true(s.share_mode == mode_of(op.line), {name, ": region mode of another op"});
 
     if (!bad && op.req.kind == ReqVictimFill) begin
@@ -1353,6 +1477,8 @@ module tb_tagpipe;
       bit hold_cause;
       bit evict_cause;
       bit merge_refusal;
+      logic [Cfg.NumSm-1:0] merge_served_and;
+      logic [Cfg.NumSm-1:0] merge_served_or;
       bit remove_blocked;
       bit store_held;
       bit credit_cause;
@@ -1371,6 +1497,8 @@ module tb_tagpipe;
       hold_cause = 1'b0;
       evict_cause = 1'b0;
       merge_refusal = 1'b0;
+      merge_served_and = '1;
+      merge_served_or = '0;
       if (index >= 0) begin
         mshr_cause |= m_closed[index] || m_count[index] >= Cfg.Targets ||
             (write && !s.pool_ok) || op.req.scope == ScopeSystem;
@@ -1384,13 +1512,19 @@ module tb_tagpipe;
               (|model[set][way].sector_dirty && !(s.wb_ok && s.tracker_ok)) ||
               (model[set][way].sharers != '0 && job < 0 &&
                (!s.evict_job_ok || (op.src == SrcNew && s.evict_waiting)));
-          if (!remove_blocked) refusal = model[set][way].sharers & ~admit_now;
+          if (!remove_blocked) begin
+            refusal = refusal_of(model[set][way].sharers);
+            if (reason != WaitOrder) turn_reaches(model[set][way].sharers);
+          end
         end
         mshr_cause |= remove_blocked;
       end else if (way >= 0 && model[set][way].sector_valid[sector]) begin
         hold_cause = op.req.kind == ReqRead && job >= 0 && !s.read_hold_ok;
         mshr_cause |= system_store && !(s.wb_ok && s.tracker_ok);
-        if (store_held) refusal = others & ~admit_now;
+        if (store_held) begin
+          refusal = refusal_of(others);
+          if (reason != WaitOrder) turn_reaches(others);
+        end
       end else begin
         mshr_cause |= (op.src == SrcNew && s.replay_waiting) || !s.alloc_ok ||
             (write && !s.pool_ok);
@@ -1419,8 +1553,11 @@ module tb_tagpipe;
               // a new request leaves eviction jobs to the replays that wait for one
               evict_cause |= evicts && (!s.evict_job_ok || (op.src == SrcNew && s.evict_waiting));
               // the live job of a victim is a store job, so its merge is counted
-              merge_refusal |= merges && s.refused != '0 &&
-                  s.refused == (model[set][w].sharers & ~admit_now);
+              if (merges && refused_as(model[set][w].sharers)) begin
+                merge_refusal = 1'b1;
+                merge_served_and &= model[set][w].sharers & admit_now;
+                merge_served_or |= model[set][w].sharers & admit_now;
+              end
             end
           end
         end
@@ -1429,17 +1566,17 @@ module tb_tagpipe;
       unique case (reason)
         WaitOrder:    needed = order_cause;
         WaitReadHold: needed = hold_cause;
-        WaitEvictJob: needed = s.refused != '0 ? merge_refusal : evict_cause;
+        WaitEvictJob: needed = evict_cause;
         WaitVictim:   needed = evict_cause && !(op.src == SrcReplay && op.replay_wait == WaitVictim);
         WaitPool:     needed = pool_cause;
-        WaitSm:       needed = refusal != '0 && s.refused == refusal;
+        WaitSm:       needed = (refusal != '0 && s.refused == refusal) || merge_refusal;
         WaitCredit:   needed = credit_cause;
         WaitFill:     needed = exposed_pending || (fetch && exposed_miss);
         default:      needed = mshr_cause && !pool_cause;
       endcase
       expect_true(needed || fetch, $sformatf(
                   "%s: replay for %s without that cause", name, reason.name()));
-      expect_true(reason inside {WaitSm, WaitEvictJob} || s.refused == '0, $sformatf(
+      expect_true(reason == WaitSm || s.refused == '0, $sformatf(
                   "%s: sms %0h refused on a replay for %s", name, s.refused, reason.name()));
       expect_true(!line_queued(op) || reason == WaitOrder, {
                   name, ": replay behind an older one of its line not marked as order"});
@@ -1448,10 +1585,16 @@ module tb_tagpipe;
       replay_reasons[reason]++;
       if (reason == WaitSm) begin
         if (system_atomic) refused_removes++;
-        else refused_stores++;
+        else if (write && way >= 0) refused_stores++;
+        else refused_merges++;
         if ((s.refused & counted_last & s.sm_admit) != '0) refused_second++;
+        // a waiter refused as a victim merge ends the turns that every possible victim shares
+        if (merge_refusal && refusal == '0 && turn_waiter) begin
+          served_sure  |= merge_served_and;
+          served_maybe |= merge_served_or;
+          if ((merge_served_or & turn_maybe) != '0) turn_serves++;
+        end
       end
-      if (reason == WaitEvictJob && s.refused != '0) refused_merges++;
       if (reason == WaitFill && !fetch) pending_waits++;
       expect_true(
           s.replay_op.seq == op.seq && s.replay_op.line == op.line && s.replay_op.src == SrcReplay,
@@ -1621,6 +1764,7 @@ module tb_tagpipe;
       // sharers of the victim go into a job of its line
       victim_job = model[set][chosen].valid ? live_job(model[set][chosen].line) : -1;
       if (victim_job >= 0) begin
+        turn_reaches(model[set][chosen].sharers);
         expect_job(name, 1'b0, victim_job, model[set][chosen].line, 1'b0, 1'b1,
                    model[set][chosen].sharers, 1'b0, 1'b0);
         expect_true(s.alloc.wait_victim && int'(s.alloc.wait_victim_job) == victim_job, {
@@ -1693,6 +1837,7 @@ module tb_tagpipe;
     job = live_job(op.line);
     dirty = way >= 0 && |model[set][way].sector_dirty;
     sharers = way >= 0 ? model[set][way].sharers : '0;
+    turn_reaches(sharers);
     expect_true(s.alloc_valid && alloc_index_matches() && s.system_ok, {
                 name, ": expected an atomic allocation"});
     if (!s.alloc_valid) return;
@@ -1912,6 +2057,9 @@ module tb_tagpipe;
     // a miss sent back to choose its victim again releases the replays itself
     unblock_expected = replay_left || (s.replay_valid && s.replay_op.replay_wait == WaitVictim);
     credits_taken += int'(s.credit_take);
+    expect_true(s.admitted == (s.job_valid && s.job_cmd.counted ? s.job_cmd.sms[Cfg.NumSm-1:0] : '0),
+                "admitted sms differ from the counted job command");
+    turn_update();
     counted_last = s.job_valid && s.job_cmd.counted ? s.job_cmd.sms[Cfg.NumSm-1:0] : '0;
     if (s.mark_valid) filter[filter_slot(s.mark_line)] = 1'b1;
 
@@ -1946,7 +2094,8 @@ module tb_tagpipe;
                   "ingress op accepted");
       inflight.push_back('{op: s.issue_op, accepted: cycle});
       if (s.issue_op.src == SrcReplay) begin
-        gone.push_back('{line: s.issue_op.line, seq: s.issue_op.seq, removed: cycle});
+        gone.push_back('{line: s.issue_op.line, seq: s.issue_op.seq, sm: s.issue_op.req.sm,
+                         replay_wait: s.issue_op.replay_wait, removed: cycle});
         void'(replays.pop_front());
       end else begin
         issued++;
@@ -2001,6 +2150,7 @@ module tb_tagpipe;
 
   // inputs for the next cycle
   task automatic drive();
+    bit t0_replay;
     int free_count;
     int ingress_in_flight;
     bit quiet;
@@ -2031,11 +2181,7 @@ module tb_tagpipe;
     // only replays that wait for an mshr-side resource hold back new allocations
     replay_waiting <= replays_waiting_for(WaitMshr) || replays_waiting_for(WaitPool);
     evict_waiting <= replays_waiting_for(WaitEvictJob);
-    for (int i = 0; i < replay_entries(Cfg); i++) begin
-      replay_entry_valid[i] <= i < replays.size();
-      replay_entry_line[i]  <= i < replays.size() ? replays[i].op.line : '0;
-      replay_entry_seq[i]   <= i < replays.size() ? replays[i].op.seq : '0;
-    end
+    hold_sm_waiting <= replays_waiting_for(WaitSm) || sm_waiter_in_flight();
 
     // job offers, sized so that a store always finds a free job
     job_ok <= free_job() >= 0;
@@ -2099,12 +2245,14 @@ module tb_tagpipe;
       end
     end
 
+    t0_replay = issue_valid && !s.issue_fire && issue_op.src == SrcReplay;
     if (!(issue_valid && !s.issue_fire)) begin
       issue_valid <= 1'b0;
       if (!quiet && !(calm && (inject_queue.size() > 0 || jobdone_queue.size() > 0))) begin
         if (!replays_parked && replays.size() > 0 && replays[0].ready <= cycle) begin
           issue_valid <= 1'b1;
           issue_op <= replays[0].op;
+          t0_replay = 1'b1;
         end else if (directed) begin
           if (directed_queue.size() > 0 && (replays.size() == 0 || replays_parked)) begin
             op_t op;
@@ -2128,6 +2276,18 @@ module tb_tagpipe;
       // the ingress marks its waiting operation in place
       issue_op <= end_fill(issue_op, s.fill_error);
     end
+
+    // The ingress takes a replay out of its queue when it loads it into T0, so the queue compare
+    // no longer sees it there and the tag pipeline checks the op in T0 itself.
+    for (int i = 0; i < replay_entries(Cfg); i++) begin
+      int entry;
+      entry = i + int'(t0_replay);
+      replay_entry_valid[i] <= entry < replays.size();
+      replay_entry_line[i]  <= entry < replays.size() ? replays[entry].op.line : '0;
+      replay_entry_seq[i]   <= entry < replays.size() ? replays[entry].op.seq : '0;
+      replay_entry_sm[i]    <= entry < replays.size() ? replays[entry].op.req.sm : '0;
+      replay_entry_wait[i]  <= entry < replays.size() ? replays[entry].op.replay_wait : WaitMshr;
+    end
   endtask
 
   task automatic sample ();
@@ -2146,6 +2306,8 @@ module tb_tagpipe;
     s.sm_admit = sm_admit;
     s.sm_admit2 = sm_admit2;
     s.refused = refused;
+    s.admitted = admitted;
+    s.hold_sm_waiting = hold_sm_waiting;
     s.fill_end = fill_end;
     s.fill_error = fill_error;
     s.fill_end_line = fill_end_line;
@@ -2358,6 +2520,43 @@ module tb_tagpipe;
     end
     burst = 1'b0;
     fail($sformatf("directed: pair %0h %0h never left T3", first.req.tag, second.req.tag));
+  endtask
+
+  // ops issued back to back, each result taken the first time it leaves T3
+  sample_t burst_results[$];
+
+  task automatic run_burst(op_t ops[$]);
+    int seen;
+    int waited;
+    int done;
+    burst_results.delete();
+    foreach (ops[i]) begin
+      directed_queue.push_back(ops[i]);
+      burst_results.push_back(left);
+    end
+    burst = 1'b1;
+    seen = left_count;
+    waited = 0;
+    done = 0;
+    while (waited < StallLimit && done < ops.size()) begin
+      cycle_once();
+      waited++;
+      if (left_count != seen && left_op.op_type == OpRequest) begin
+        foreach (ops[i]) begin
+          if (left_op.req.tag == ops[i].req.tag) begin
+            burst_results[i] = left;
+            done++;
+            if (i + 1 < ops.size()) begin
+              expect_true(inflight.size() > 0 && inflight[0].op.req.tag == ops[i+1].req.tag,
+                          "directed: burst not back to back");
+            end
+          end
+        end
+      end
+      seen = left_count;
+    end
+    burst = 1'b0;
+    if (done < ops.size()) fail("directed: burst never left T3");
   endtask
 
   task automatic clear_filter();
@@ -2737,6 +2936,8 @@ module tb_tagpipe;
     directed_replay_classes();
     directed_exposure();
     directed_admission();
+    directed_order_sm();
+    directed_turns();
 
     jobs_auto = 1'b1;
     directed  = 1'b0;
@@ -3011,9 +3212,9 @@ module tb_tagpipe;
     op = directed_op(ReqRead, 2, dir_lines[2][Cfg.Ways], 0, d2);
     run_op(op, r);
     expect_true(
-        r.replay_valid && r.replay_op.replay_wait == WaitEvictJob && r.refused == sms(1) &&
+        r.replay_valid && r.replay_op.replay_wait == WaitSm && r.refused == sms(1) &&
             !r.alloc_valid && !r.job_valid && !r.cmd_valid,
-        "directed: merge into the job of a victim refused for sm 1 did not wait");
+        "directed: merge into the job of a victim refused for sm 1 did not wait in its sm's places");
     admit_knob = '1;
     wait_leave(op.req.tag, r);
     expect_true(
@@ -3031,6 +3232,226 @@ module tb_tagpipe;
     admit2_knob = '1;
     job_finish(job, 1'b1);
     job_finish(int'(r.job_cmd.index), 1'b0);
+    settle();
+  endtask
+
+  // An older op that waits for an sm keeps only its own sm behind it, whether it was just
+  // replayed ahead (T4) or comes back right behind (T0). An op that waits for a shared resource
+  // still orders every sm.
+  task automatic directed_order_sm();
+    sample_t r;
+    sample_t r2;
+    op_t first;
+    op_t second;
+    op_t waiter;
+    logic [SetWidth-1:0] d1;
+    logic [SetWidth-1:0] d2;
+    logic [LineAddrWidth-1:0] x;
+    logic [LineAddrWidth-1:0] y;
+    d1 = dir_sets[1];
+    d2 = dir_sets[2];
+    x  = dir_lines[1][0];
+    y  = dir_lines[2][Cfg.Ways];
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0, w == 0 ? sms(2) : '0, 2'd0);
+      load_way(d2, w, dir_lines[2][w], ModeInclusive, 4'hf, 4'h0, '0, 2'd0);
+    end
+    write_tag_ram(d1);
+    write_tag_ram(d2);
+    settle();
+
+    // a store refused just ahead holds back a read of its own sm only
+    replays_parked = 1'b1;
+    admit_knob = ~sms(2);
+    first = directed_op(ReqWrite, 5, x, 0, d1);
+    run_pair(first, directed_op(ReqRead, 6, x, 1, d1), r2, r);
+    expect_true(r2.replay_valid && r2.replay_op.replay_wait == WaitSm,
+                "directed: store ahead of a foreign read not refused");
+    expect_read(r, "read of another sm behind a refused store", d1, 0, 1'b1, 1'b0);
+    admit_knob = '1;
+    replays_parked = 1'b0;
+    settle();
+    for (int j = 0; j < Cfg.Jobs; j++) if (j_live[j]) job_finish(j, 1'b1);
+    settle();
+    load_way(d1, 0, x, ModeInclusive, 4'hf, 4'h0, sms(2), 2'd0);
+    write_tag_ram(d1);
+    settle();
+    replays_parked = 1'b1;
+    admit_knob = ~sms(2);
+    second = directed_op(ReqRead, 5, x, 1, d1);
+    run_pair(directed_op(ReqWrite, 5, x, 2, d1), second, r2, r);
+    expect_true(r2.replay_valid && r2.replay_op.replay_wait == WaitSm && r.replay_valid &&
+                    r.replay_op.replay_wait == WaitOrder,
+                "directed: read behind a refused store of its own sm not sent back for order");
+    admit_knob = '1;
+    replays_parked = 1'b0;
+    settle();
+    for (int j = 0; j < Cfg.Jobs; j++) if (j_live[j]) job_finish(j, 1'b1);
+    settle();
+
+    // a miss waiting for an mshr just ahead orders every sm
+    replays_parked = 1'b1;
+    alloc_knob = 1'b0;
+    second = directed_op(ReqRead, 6, y, 1, d2);
+    run_pair(directed_op(ReqRead, 5, y, 0, d2), second, r2, r);
+    expect_true(r2.replay_valid && r2.replay_op.replay_wait == WaitMshr && r.replay_valid &&
+                    r.replay_op.replay_wait == WaitOrder,
+                "directed: read of another sm passed a miss waiting for an mshr");
+    alloc_knob = 1'b1;
+    replays_parked = 1'b0;
+    settle();
+
+    // an older replay in T0 right behind a younger one, by the wait it came back with
+    for (int variant = 0; variant < 3; variant++) begin
+      load_way(d1, 0, x, ModeInclusive, 4'hf, 4'h0, sms(2), 2'd0);
+      write_tag_ram(d1);
+      settle();
+      waiter = directed_op(ReqWrite, variant == 2 ? 6 : 5, x, 0, d1);
+      waiter.src = SrcReplay;
+      waiter.replay_wait = variant == 1 ? WaitMshr : WaitSm;
+      waiter.seq = next_seq - SeqWidth'(2);
+      second = directed_op(ReqRead, 6, x, 1, d1);
+      second.src = SrcReplay;
+      second.replay_wait = WaitMshr;
+      second.seq = next_seq - SeqWidth'(1);
+      replays.push_back('{op: second, ready: cycle});
+      replays.push_back('{op: waiter, ready: cycle});
+      issued += 2;
+      burst = 1'b1;
+      wait_leave(second.req.tag, r);
+      burst = 1'b0;
+      if (variant == 0) begin
+        expect_read(r, "read ahead of an older store of another sm that waited for an sm", d1, 0,
+                    1'b1, 1'b0);
+      end else begin
+        expect_true(r.replay_valid && r.replay_op.replay_wait == WaitOrder,
+                    $sformatf("directed: read ahead of an older %s store of %s sm not sent back",
+                              waiter.replay_wait.name(), variant == 2 ? "its own" : "another"));
+      end
+      settle();
+      for (int j = 0; j < Cfg.Jobs; j++) if (j_live[j]) job_finish(j, 1'b1);
+      settle();
+    end
+  endtask
+
+  // Stores that wait for an sm go first: while an sm's turn is with the waiters, only a WaitSm
+  // replay is admitted for it.
+  task automatic directed_turns();
+    sample_t r;
+    op_t waiter;
+    op_t later;
+    op_t other;
+    op_t removal;
+    op_t burst_ops[$];
+    logic [SetWidth-1:0] d1;
+    d1 = dir_sets[1];
+    for (int w = 0; w < Cfg.Ways; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0,
+               w < 3 ? sms(2) : (w == 3 ? sms(3) : (w == 4 ? sms(2, 3) : '0)), 2'd0);
+    end
+    write_tag_ram(d1);
+    settle();
+
+    // a store refused for sm 2 holds later stores for sm 2, but not for sm 3
+    replays_parked = 1'b1;
+    admit_knob = ~sms(2);
+    waiter = directed_op(ReqWrite, 5, dir_lines[1][0], 0, d1);
+    run_op(waiter, r);
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitSm && r.refused == sms(2),
+                "directed: first store for sm 2 not refused");
+    admit_knob = '1;
+    later = directed_op(ReqWrite, 6, dir_lines[1][1], 0, d1);
+    run_op(later, r);
+    expect_true(
+        r.hold_sm_waiting && r.sm_admit[2] && r.replay_valid &&
+            r.replay_op.replay_wait == WaitSm && r.refused == sms(2) && !r.job_valid,
+        "directed: later store for sm 2 passed a waiting one");
+    removal = directed_op(ReqAtomic, 6, dir_lines[1][2], 0, d1);
+    removal.req.scope = ScopeSystem;
+    removal.req.amo_op = AmoAdd;
+    removal.req.amo_size = AmoSize32;
+    run_op(removal, r);
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitSm && r.refused == sms(2) &&
+                    !r.alloc_valid, "directed: removal for sm 2 passed a waiting store");
+    other = directed_op(ReqWrite, 7, dir_lines[1][3], 0, d1);
+    run_op(other, r);
+    expect_held_store(r, "store for sm 3 beside the waiters for sm 2", 1'b1, dir_lines[1][3],
+                      sms(3));
+    replays_parked = 1'b0;
+    wait_leave(waiter.req.tag, r);
+    expect_held_store(r, "waiting store on its turn", 1'b1, dir_lines[1][0], sms(2));
+    wait_leave(later.req.tag, r);
+    expect_held_store(r, "later store after the waiter", 1'b1, dir_lines[1][1], sms(2));
+    wait_leave(removal.req.tag, r);
+    expect_true(r.alloc_valid && r.alloc.system_atomic && r.job_valid && r.job_cmd.counted &&
+                    r.job_cmd.sms == MaxSm'(sms(2)), "directed: removal after the waiters");
+    for (int j = 0; j < Cfg.Jobs; j++) if (j_live[j]) job_finish(j, j_store[j]);
+    settle();
+
+    // a refusal takes the turn in its own cycle, before the ingress reports a waiter
+    for (int w = 0; w < 3; w++) begin
+      load_way(d1, w, dir_lines[1][w], ModeInclusive, 4'hf, 4'h0, sms(2), 2'd0);
+    end
+    write_tag_ram(d1);
+    settle();
+    freeze_off = 1'b1;
+    replays_parked = 1'b1;
+    admit2_knob = ~sms(2);
+    burst_ops.delete();
+    for (int i = 0; i < 3; i++) burst_ops.push_back(directed_op(ReqWrite, 5 + i, dir_lines[1][i], 0, d1));
+    run_burst(burst_ops);
+    expect_held_store(burst_results[0], "store ahead of the refusal", 1'b1, dir_lines[1][0], sms(2));
+    expect_true(burst_results[1].replay_valid && burst_results[1].refused == sms(2) &&
+                    !burst_results[1].hold_sm_waiting,
+                "directed: store behind a counted command not refused while no waiter is reported");
+    expect_true(burst_results[2].replay_valid && burst_results[2].refused == sms(2) &&
+                    burst_results[2].sm_admit[2] && !burst_results[2].job_valid,
+                "directed: store right behind a refusal took the turn of the waiter");
+    admit2_knob = '1;
+    freeze_off = 1'b0;
+    replays_parked = 1'b0;
+    wait_leave(burst_ops[1].req.tag, r);
+    expect_held_store(r, "refused store on its turn", 1'b1, dir_lines[1][1], sms(2));
+    wait_leave(burst_ops[2].req.tag, r);
+    expect_held_store(r, "store behind it", 1'b1, dir_lines[1][2], sms(2));
+    settle();
+    for (int j = 0; j < Cfg.Jobs; j++) if (j_live[j]) job_finish(j, 1'b1);
+    settle();
+
+    // a waiter admitted for sm 2 but refused for sm 3 ends only the turn of sm 2
+    load_way(d1, 0, dir_lines[1][0], ModeInclusive, 4'hf, 4'h0, sms(2), 2'd0);
+    load_way(d1, 3, dir_lines[1][3], ModeInclusive, 4'hf, 4'h0, sms(3), 2'd0);
+    load_way(d1, 4, dir_lines[1][4], ModeInclusive, 4'hf, 4'h0, sms(2, 3), 2'd0);
+    write_tag_ram(d1);
+    settle();
+    replays_parked = 1'b1;
+    admit_knob = ~sms(2, 3);
+    waiter = directed_op(ReqWrite, 5, dir_lines[1][4], 0, d1);
+    run_op(waiter, r);
+    expect_true(r.replay_valid && r.refused == sms(2, 3), "directed: store for sms 2 and 3 not refused");
+    admit_knob = ~sms(3);
+    replays_parked = 1'b0;
+    wait_leave(waiter.req.tag, r);
+    replays_parked = 1'b1;
+    expect_true(r.replay_valid && r.replay_op.replay_wait == WaitSm && r.refused == sms(3),
+                "directed: waiter not refused for sm 3 alone");
+    admit_knob = '1;
+    later = directed_op(ReqWrite, 6, dir_lines[1][0], 0, d1);
+    run_op(later, r);
+    expect_held_store(r, "store for sm 2 after the waiter was admitted for it", 1'b1,
+                      dir_lines[1][0], sms(2));
+    other = directed_op(ReqWrite, 6, dir_lines[1][3], 0, d1);
+    run_op(other, r);
+    expect_true(r.hold_sm_waiting && r.replay_valid && r.replay_op.replay_wait == WaitSm &&
+                    r.refused == sms(3) && r.sm_admit[3],
+                "directed: store for sm 3 passed the waiter refused for it");
+    replays_parked = 1'b0;
+    wait_leave(waiter.req.tag, r);
+    expect_held_store(r, "waiter on the turn of sm 3", 1'b1, dir_lines[1][4], sms(2, 3));
+    wait_leave(other.req.tag, r);
+    expect_held_store(r, "store for sm 3 after the waiter", 1'b1, dir_lines[1][3], sms(3));
+    settle();
+    for (int j = 0; j < Cfg.Jobs; j++) if (j_live[j]) job_finish(j, 1'b1);
     settle();
   endtask
 
@@ -3161,6 +3582,9 @@ module tb_tagpipe;
     answered = 0;
     credits_taken = 0;
     credits_released = 0;
+    turn_refusals = 0;
+    turn_serves = 0;
+    foreign_passes = 0;
     left_count = 0;
     next_seq = 16'hfc00;
     next_tag = 8'h80;
@@ -3281,10 +3705,22 @@ module tb_tagpipe;
     admit_now = '1;
     replay_waiting = 1'b0;
     evict_waiting = 1'b0;
+    hold_sm_waiting = 1'b0;
+    turn_known = '0;
+    turn_maybe = '0;
+    turn_block = '0;
+    turn_block_maybe = '0;
+    turn_waiter = 1'b0;
+    turn_decided = 1'b0;
+    turn_needs = '0;
+    served_sure = '0;
+    served_maybe = '0;
     for (int i = 0; i < replay_entries(Cfg); i++) begin
       replay_entry_valid[i] = 1'b0;
       replay_entry_line[i]  = '0;
       replay_entry_seq[i]   = '0;
+      replay_entry_sm[i]    = '0;
+      replay_entry_wait[i]  = WaitMshr;
     end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -3335,6 +3771,8 @@ module tb_tagpipe;
             failed_nonsystem > 0 && refused_stores > 0 && refused_removes > 0 &&
             refused_merges > 0 && refused_second > 0,
         "a case of admission or of the fill wait was never reached");
+    expect_true(turn_refusals > 0 && turn_serves > 0 && foreign_passes > 0,
+                "a turn of the waiters or a pass of another sm's waiter was never reached");
     $display("tagpipe: %0d write-throughs, %0d fetches, %0d hits after a fill wait", throughs_seen,
              fetches_seen, waited_hits);
     $display("tagpipe: %0d stores and atomics answered after a failed fill, %0d of them not system scope",
@@ -3343,6 +3781,8 @@ module tb_tagpipe;
              exposed_fetches, pending_waits, queued_writes, target_writes);
     $display("tagpipe: refused %0d stores, %0d removals, %0d victim merges, %0d for room for two",
              refused_stores, refused_removes, refused_merges, refused_second);
+    $display("tagpipe: %0d refusals for the turn of waiters, %0d turns ended by waiters, %0d ops past a waiter of another sm",
+             turn_refusals, turn_serves, foreign_passes);
     $display("tagpipe: %0d system-scope atomics, %0d with dirty sectors, %0d with sharers",
              removes_seen, removes_dirty, removes_shared);
     $display("tagpipe: %0d requests, %0d hits, %0d allocations, %0d dirty evictions, %0d appends",

@@ -101,7 +101,6 @@ module bxw_tagpipe
     input  logic     [     Cfg.NumSm-1:0] sm_admit_i,
     input  logic     [     Cfg.NumSm-1:0] sm_admit2_i,
     output logic     [     Cfg.NumSm-1:0] refused_o,
-    output logic     [     Cfg.NumSm-1:0] admitted_o,
     output logic                          job_valid_o,
     output job_cmd_t                      job_cmd_o,
 
@@ -298,6 +297,7 @@ module bxw_tagpipe
   logic      [ JobIndexWidth-1:0]                t4_job_index_q;
   logic                                          t4_replayed_q;
   logic      [     Cfg.NumSm-1:0]                t4_counted_sms_q;
+  logic      [     Cfg.NumSm-1:0]                admitted;
   logic      [     Cfg.NumSm-1:0]                sm_admit;
 
   set_word_t                                     written_word_q;
@@ -783,14 +783,14 @@ module bxw_tagpipe
   end
 
   // sms of the counted command issued this cycle
-  assign admitted_o = job_valid_o && job_cmd_o.counted ? job_cmd_o.sms[Cfg.NumSm-1:0] : '0;
+  assign admitted = job_valid_o && job_cmd_o.counted ? job_cmd_o.sms[Cfg.NumSm-1:0] : '0;
 
   // a frozen cycle issues no command, so this register follows every cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t4_counted_sms_q <= '0;
     end else begin
-      t4_counted_sms_q <= admitted_o;
+      t4_counted_sms_q <= admitted;
     end
   end
 
@@ -1114,7 +1114,7 @@ module bxw_tagpipe
   // waiters first: only a WaitSm replay is admitted for an sm whose bit is set
   waiters_go_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    admitted_o != '0 && !t3_sm_waiter |-> (admitted_o & waiters_first_q) == '0)
+    admitted != '0 && !t3_sm_waiter |-> (admitted & waiters_first_q) == '0)
   else $error("bxw_tagpipe: store admitted for an sm that waiting stores have the turn of");
 
   refusals_report_the_turn :

@@ -353,7 +353,7 @@ module bxw_top
       .init_done_i      (init_done),
       .unblock_i        (unblock),
       .pool_release_i   (pool_released),
-      .hold_release_i   (binv_unblock),
+      .hold_release_i   (binv_unblock || job_done_valid),
       .sm_unblock_i     (sm_wake)
   );
 
@@ -435,9 +435,6 @@ module bxw_top
       .sm_admit_i           (sm_admit),
       .sm_admit2_i          (sm_admit2),
       .refused_o            (refused),
-      // verilator lint_off PINCONNECTEMPTY
-      .admitted_o           (),
-      // verilator lint_on PINCONNECTEMPTY
       .job_valid_o          (job_valid),
       .job_cmd_o            (job_cmd),
       .jobdone_valid_i      (jobdone_valid),

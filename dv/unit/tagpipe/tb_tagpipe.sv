@@ -45,7 +45,6 @@ module tb_tagpipe;
   logic [Cfg.NumSm-1:0] sm_admit;
   logic [Cfg.NumSm-1:0] sm_admit2;
   logic [Cfg.NumSm-1:0] refused;
-  logic [Cfg.NumSm-1:0] admitted;
   logic fill_end;
   logic fill_error;
   logic [LineAddrWidth-1:0] fill_end_line;
@@ -199,7 +198,6 @@ module tb_tagpipe;
       .sm_admit_i           (sm_admit),
       .sm_admit2_i          (sm_admit2),
       .refused_o            (refused),
-      .admitted_o           (admitted),
       .job_valid_o          (job_valid),
       .job_cmd_o            (job_cmd),
       .share_lookup_valid_o (share_lookup_valid),
@@ -430,7 +428,6 @@ module tb_tagpipe;
     logic [Cfg.NumSm-1:0]      sm_admit;
     logic [Cfg.NumSm-1:0]      sm_admit2;
     logic [Cfg.NumSm-1:0]      refused;
-    logic [Cfg.NumSm-1:0]      admitted;
     logic                      hold_sm_waiting;
     logic                      fill_end;
     logic                      fill_error;
@@ -2057,8 +2054,6 @@ module tb_tagpipe;
     // a miss sent back to choose its victim again releases the replays itself
     unblock_expected = replay_left || (s.replay_valid && s.replay_op.replay_wait == WaitVictim);
     credits_taken += int'(s.credit_take);
-    expect_true(s.admitted == (s.job_valid && s.job_cmd.counted ? s.job_cmd.sms[Cfg.NumSm-1:0] : '0),
-                "admitted sms differ from the counted job command");
     turn_update();
     counted_last = s.job_valid && s.job_cmd.counted ? s.job_cmd.sms[Cfg.NumSm-1:0] : '0;
     if (s.mark_valid) filter[filter_slot(s.mark_line)] = 1'b1;
@@ -2306,7 +2301,6 @@ module tb_tagpipe;
     s.sm_admit = sm_admit;
     s.sm_admit2 = sm_admit2;
     s.refused = refused;
-    s.admitted = admitted;
     s.hold_sm_waiting = hold_sm_waiting;
     s.fill_end = fill_end;
     s.fill_error = fill_error;

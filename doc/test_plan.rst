@@ -569,17 +569,28 @@ Tests
        most one invalidation in each window, counted at the cycle of the port
      - Budget; R22
    * - ``review_r23_throttled_readers``
-     - ``BUDGET`` 1 and ``WINDOW`` 8000. SM 1's job on X waits for its next
-       window while ``Cfg.HeldResps`` minus 8 reads of X (32 large, 20 small)
-       from SM 2 to SM ``Cfg.NumSm``/2 - 1 wait for the job. The other SMs issue hits,
-       read misses and store misses to other sets, and each must be answered
-       within 1000 cycles of its acceptance, all before SM 1's next window.
-       The specification lets such traffic stop only when jobs or held
-       responses run out, so no part of its latency may depend on SM 1's
-       token. The bound covers the arbitration bound of 97 cycles, the memory
-       model's latency and queueing behind the other SMs' misses several times
-       over, and it is an eighth of the window
-     - Requests that meet (credits or budget exhausted); R23
+     - ``BUDGET`` 1 and ``WINDOW`` 8000, with SM 1's token spent. SM 1
+       tracks X, Y and every line of ``Cfg.EvictJobs``/2 full sets (4 large,
+       2 small). SM 0 and the first half of SM 2 to SM ``Cfg.NumSm``/2 - 1
+       (8 SMs large, 2 small) each store to X and Y and then read both, so
+       the stores wait for SM 1's next window in their own SMs' places and
+       the reads wait behind them. The second half misses once into each
+       full set, which must replace a line that SM 1 tracks, and then reads
+       every line of those sets, so the reads of the replaced lines wait for
+       their eviction. When the traffic starts, every store, read behind a
+       store and miss must still wait in the slice, with at least one read
+       per full set (at least 40 requests large, 12 small). The other SMs
+       issue hits, read misses and store misses to other sets, and each must
+       be answered within 1000 cycles of its acceptance, all before SM 1's
+       next window, while SM 1 receives no invalidation. The waiting
+       requests hold no credit, job or held response, and the sets of the
+       traffic have free frames, so no part of its latency may depend on SM
+       1's token. The bound covers the arbitration bound of 97 cycles, the
+       memory model's latency and queueing behind the other SMs' misses
+       several times over, and it is an eighth of the window. SM 1 must
+       acknowledge X and Y only in its next window
+     - Requests that meet (credits or budget exhausted); Registers
+       (``LOW_MARK``); R23
    * - ``review_r24_unrelated_target``
      - ``BUDGET`` 1 with SM 2's token spent. The miss on Y collects SM 2's
        read (delivered tracked), a store of SM 3 whose job waits for SM 2's
@@ -605,26 +616,29 @@ Tests
      - Tracked delivery; Invalidations; R26
    * - ``throttled_sm_isolation``
      - Two runs from one reset each, with the same seed and the same
-       program. In both, SM 1 spends a token, tracks two lines, SM 0 stores
-       to each, and 12 reads of those lines from 4 SMs (2 in the small build)
-       follow. Every other SM then streams read and store hits (80%) and
-       misses (20%) to lines of its own in a forced exclusive window, with
-       up to 8 requests outstanding, for 6,000 cycles. The throttled run has
-       ``BUDGET`` 1 and ``WINDOW`` 12,000, so both jobs wait through the
-       measurement, and the other run keeps the reset values. The streaming
-       SMs' responses per cycle in the throttled run must be at least 0.90 of
-       those in the other run, and both figures are reported
+       program. In both, SM 1 spends a token and tracks four lines. SM 0 and
+       SM 2 to SM 5 (SM 2 and SM 3 in the small build) each send a store and
+       an atomic to two of those lines and then a read of the first, which
+       its own store orders behind it. Every other SM then streams read and
+       store hits (80%) and misses (20%) to lines of its own in a forced
+       exclusive window, with up to 8 requests outstanding, for 6,000
+       cycles. The throttled run has ``BUDGET`` 1 and ``WINDOW`` 12,000, and
+       all 15 requests to SM 1's lines (9 small) must be waiting in the slice
+       when the streaming starts and still when it ends. The other run keeps
+       the reset values. The streaming SMs' responses per cycle in the
+       throttled run must be at least 0.90 of those in the other run, and
+       both figures are reported
      - Requests that meet (credits or budget exhausted); Budget
    * - ``hold_queue_bound``
-     - The two runs of ``throttled_sm_isolation``, with other held reads. SM 0
-       first sends 16 reads of the two lines, which take every held read slot.
-       Then each of 10 readers (3 in the small build) in turn sends 8 reads of
-       the lines back to back, 40 cycles apart, so that several reads of one
-       SM are past its port before its first one waits. Every reader must have
-       had at least three reads of its burst accepted within its 40 cycles,
-       and the ratio must be at least 0.90 as in ``throttled_sm_isolation``.
-       The 80 waiting reads of the readers (24 in the small build) are 2.5
-       times (3 times) the places of a hold queue of one entry per SM
+     - The two runs of ``throttled_sm_isolation`` with more waiting SMs.
+       SM 0 and SM 2 to SM 11 (SM 2 to SM 4 in the small build) take turns
+       40 cycles apart, and each sends two stores, an atomic and a read of
+       SM 1's lines back to back. Several requests of one SM are then past
+       its port before its first one waits, and its four waiting places
+       fill. Every such SM must have had at least three requests of its burst
+       accepted within its 40 cycles, all 44 requests (16 small) must be
+       waiting when the streaming starts and when it ends, and the ratio
+       must be at least 0.90 as in ``throttled_sm_isolation``
      - Requests that meet (credits or budget exhausted); R23
    * - ``throttled_sm_store_budget``
      - ``BUDGET`` 1 and ``WINDOW`` 20,000 are written right after reset and

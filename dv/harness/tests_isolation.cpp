@@ -11,10 +11,10 @@
 namespace {
 
 constexpr int kThrottled = 1;
-constexpr int kWriter = 0;
-constexpr int kFirstReader = 2;
-constexpr int kHeldLines = 2;
+constexpr int kHeldLines = 4;
+constexpr int kPlaces = 4;
 constexpr uint32_t kHeldWindow = 12000;
+constexpr uint64_t kSettle = 100;
 constexpr uint64_t kWarmup = 300;
 constexpr uint64_t kMeasureCycles = 6000;
 constexpr int kHitSets = 16;
@@ -26,7 +26,9 @@ constexpr double kMinRatio = 0.90;
 // streaming lines lie above every line that fresh_line hands out, inside one forced exclusive window
 constexpr uint64_t kStreamHigh = uint64_t{1} << 24;
 
-int first_streamer(const HeldReads& held) { return kFirstReader + held.readers; }
+int waiting_sm(int index) { return index == 0 ? 0 : index + 1; }
+int first_streamer(const HeldLoad& held) { return held.sms + 1; }
+int per_sm(const HeldLoad& held) { return held.stores + held.atomics + held.reads; }
 
 int set_bits() {
   int bits = 0;
@@ -48,7 +50,7 @@ struct StreamProgram {
   std::vector<std::vector<uint64_t>> hit_lines;
   std::vector<std::vector<StreamOp>> ops;
 
-  StreamProgram(uint64_t seed, const HeldReads& held) {
+  StreamProgram(uint64_t seed, const HeldLoad& held) {
     Rng rng(seed);
     uint64_t next_high = kStreamHigh;
     hit_lines.resize(kCfg.num_sm);
@@ -84,17 +86,16 @@ struct RunResult {
   double throughput = 0;
   uint64_t responses = 0;
   uint64_t issued = 0;
-  int held_reads_waiting = 0;
+  int waiting_at_start = 0;
+  int waiting_at_end = 0;
   int burst_accepted_min = 1 << 30;
-  bool held_store_waiting = false;
   bool throttled_sm_invalidated = false;
 };
 
-RunResult isolation_run(Tb& tb, const StreamProgram& program, const HeldReads& held_reads_setup, bool throttled) {
+RunResult isolation_run(Tb& tb, const StreamProgram& program, const HeldLoad& load, bool throttled) {
   RunResult result;
-  const int streamer = first_streamer(held_reads_setup);
-  const int reads_of_held =
-      held_reads_setup.reads + held_reads_setup.writer_reads + held_reads_setup.readers * held_reads_setup.burst;
+  const int streamer = first_streamer(load);
+  const int sent = load.sms * per_sm(load);
   const char* name = throttled ? "throttled run" : "unthrottled run";
   boot(tb);
 
@@ -111,48 +112,76 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, const HeldReads& h
         tb.l1[sm]->store(line * kLineBytes + static_cast<uint64_t>(sector) * kSectorBytes, 0xffffffffu,
                          random_sector(tb.rng));
   }
-  for (int i = 0; i < held_reads_setup.readers; i++) tb.l1[kFirstReader + i]->settings.caching = false;
+  for (int i = 0; i < load.sms; i++) tb.l1[waiting_sm(i)]->settings.caching = false;
   tb.drain();
 
   // both runs write the budget registers on the same cycle, the unthrottled one with the reset values
   uint64_t boundary = throttled ? throttle(tb, 1, kHeldWindow) : throttle(tb, 256, 256);
   spend_token(tb, kThrottled, 3, 1, name);
 
-  // the throttled sm tracks the held lines, and the writer's stores make jobs that wait for its next window
+  // the throttled sm tracks the held lines
   std::vector<uint64_t> held;
-  std::vector<TrackerPtr> stores;
   for (int i = 0; i < kHeldLines; i++) {
     held.push_back(tb.fresh_line(static_cast<uint32_t>(2 + i)));
     expect_tracked(do_load(tb, kThrottled, held.back() * kLineBytes), name);
   }
-  uint64_t jobs_made = tb.cycle;
-  for (uint64_t line : held) {
-    stores.push_back(tracker());
-    tb.l1[kWriter]->store(line * kLineBytes, 0xffu, random_sector(tb.rng), kScopeGpu, handler_of(stores.back()));
-  }
-  tb.run(30);
 
-  // reads of the held lines by several sms, each waiting for its line's job
-  std::vector<TrackerPtr> held_reads;
-  auto read_held = [&](int sm, int i) {
-    held_reads.push_back(tracker());
-    tb.l1[sm]->load(
-        held[static_cast<size_t>(i) % held.size()] * kLineBytes + kSectorBytes * static_cast<uint64_t>(i % kSectors),
-        kScopeGpu, handler_of(held_reads.back()));
+  // each waiting sm stores to some of them, then reads them, so that its reads are ordered behind its own
+  // stores and atomics
+  std::vector<std::vector<TrackerPtr>> waiting(static_cast<size_t>(load.sms));
+  std::vector<uint64_t> accepted_before(static_cast<size_t>(load.sms));
+  auto send_held = [&](int index) {
+    int sm = waiting_sm(index);
+    L1& cache = *tb.l1[sm];
+    std::vector<TrackerPtr>& mine = waiting[static_cast<size_t>(index)];
+    auto line_of_write = [&](int write) { return held[static_cast<size_t>(index + write) % held.size()]; };
+    for (int i = 0; i < load.stores; i++) {
+      mine.push_back(tracker());
+      cache.store(line_of_write(i) * kLineBytes + kSectorBytes * static_cast<uint64_t>(index % kSectors),
+                  random_mask(tb.rng), random_sector(tb.rng), kScopeGpu, handler_of(mine.back()));
+    }
+    for (int i = 0; i < load.atomics; i++) {
+      mine.push_back(tracker());
+      uint64_t word = static_cast<uint64_t>(index % 8) * 4;
+      cache.atomic(line_of_write(load.stores + i) * kLineBytes + kSectorBytes + word, kAmoAdd, 0,
+                   static_cast<uint64_t>(index + 1), 0, kScopeGpu, handler_of(mine.back()));
+    }
+    for (int i = 0; i < load.reads; i++) {
+      mine.push_back(tracker());
+      cache.load(line_of_write(i % (load.stores + load.atomics)) * kLineBytes +
+                     kSectorBytes * static_cast<uint64_t>((index + i) % kSectors),
+                 kScopeGpu, handler_of(mine.back()));
+    }
   };
-  for (int i = 0; i < held_reads_setup.reads; i++) read_held(kFirstReader + i % held_reads_setup.readers, i);
-  for (int i = 0; i < held_reads_setup.writer_reads; i++) read_held(kWriter, i);
-  tb.run(100);
-
-  // then each reader alone sends a burst, so that several of its reads are in the pipeline when
-  // the first one begins to wait
-  for (int reader = 0; reader < held_reads_setup.readers && held_reads_setup.burst > 0; reader++) {
-    uint64_t accepted = tb.l1[kFirstReader + reader]->accepted;
-    for (int i = 0; i < held_reads_setup.burst; i++) read_held(kFirstReader + reader, i);
-    tb.run(static_cast<uint64_t>(held_reads_setup.gap));
-    result.burst_accepted_min =
-        std::min(result.burst_accepted_min, static_cast<int>(tb.l1[kFirstReader + reader]->accepted - accepted));
+  uint64_t load_start = tb.cycle;
+  for (int i = 0; i < load.sms; i++) accepted_before[static_cast<size_t>(i)] = tb.l1[waiting_sm(i)]->accepted;
+  if (load.bursts) {
+    for (int i = 0; i < load.sms; i++) {
+      send_held(i);
+      tb.run(static_cast<uint64_t>(load.gap));
+      int accepted = static_cast<int>(tb.l1[waiting_sm(i)]->accepted - accepted_before[static_cast<size_t>(i)]);
+      result.burst_accepted_min = std::min(result.burst_accepted_min, accepted);
+    }
+  } else {
+    for (int i = 0; i < load.sms; i++) send_held(i);
   }
+  tb.run(kSettle);
+
+  // accepted and not answered
+  auto count_waiting = [&] {
+    int count = 0;
+    for (int i = 0; i < load.sms; i++) {
+      int answered = 0;
+      for (const TrackerPtr& request : waiting[static_cast<size_t>(i)]) answered += request->done;
+      count += static_cast<int>(tb.l1[waiting_sm(i)]->accepted - accepted_before[static_cast<size_t>(i)]) - answered;
+    }
+    return count;
+  };
+  result.waiting_at_start = count_waiting();
+  if (throttled && result.waiting_at_start < sent)
+    ERROR("%s: %d of the %d requests to the held lines waited in the slice when the streaming began, so the case "
+          "was not reached",
+          name, result.waiting_at_start, sent);
 
   // every other sm streams hits and misses for a fixed window
   uint64_t start = tb.cycle + kWarmup;
@@ -180,19 +209,16 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, const HeldReads& h
 
   for (int sm = streamer; sm < kCfg.num_sm; sm++)
     if (next[sm] >= program.ops[sm].size()) ERROR("%s: sm%d ran out of its program inside the window", name, sm);
-  for (const TrackerPtr& read : held_reads)
-    if (!read->done) result.held_reads_waiting++;
-  for (const TrackerPtr& store : stores)
-    if (!store->done) result.held_store_waiting = true;
+  result.waiting_at_end = count_waiting();
   for (uint64_t line : held)
-    if (received_invalidation(tb, kThrottled, line, jobs_made)) result.throttled_sm_invalidated = true;
+    if (received_invalidation(tb, kThrottled, line, load_start)) result.throttled_sm_invalidated = true;
 
   // the reset values return at the boundary that ends the throttled window, so the flush is not throttled
   if (throttled) {
-    if (result.throttled_sm_invalidated || !result.held_store_waiting || result.held_reads_waiting < reads_of_held)
-      ERROR("%s: the jobs of the held lines ended inside the window (%d of %d reads still waiting), so the case "
-            "was not reached",
-            name, result.held_reads_waiting, reads_of_held);
+    if (result.throttled_sm_invalidated || result.waiting_at_end < sent)
+      ERROR("%s: the requests to the held lines were answered inside the window (%d of %d still waiting), so the "
+            "case was not reached",
+            name, result.waiting_at_end, sent);
     write_budget_register(tb, reg::kBudget, 256);
     write_budget_register(tb, reg::kWindow, 256);
   }
@@ -202,10 +228,9 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, const HeldReads& h
       [&] {
         for (const TrackerPtr& answer : answers)
           if (!answer->done) return false;
-        for (const TrackerPtr& read : held_reads)
-          if (!read->done) return false;
-        for (const TrackerPtr& store : stores)
-          if (!store->done) return false;
+        for (const std::vector<TrackerPtr>& mine : waiting)
+          for (const TrackerPtr& request : mine)
+            if (!request->done) return false;
         return true;
       },
       2 * kHeldWindow, "the streaming requests and the requests of the held lines");
@@ -217,10 +242,10 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, const HeldReads& h
     by_kind[static_cast<int>(kinds[i])]++;
   }
   result.throughput = static_cast<double>(result.responses) / static_cast<double>(kMeasureCycles);
-  INFO("%s: %llu streaming requests issued, %llu answered in the window of %llu cycles (%.3f per cycle), %d of %d "
-       "held reads waiting at its end, window boundary @%llu",
+  INFO("%s: %llu streaming requests issued, %llu answered in the window of %llu cycles (%.3f per cycle), %d and %d "
+       "of %d requests to the held lines waiting at its start and end, window boundary @%llu",
        name, (unsigned long long)result.issued, (unsigned long long)result.responses,
-       (unsigned long long)kMeasureCycles, result.throughput, result.held_reads_waiting, reads_of_held,
+       (unsigned long long)kMeasureCycles, result.throughput, result.waiting_at_start, result.waiting_at_end, sent,
        (unsigned long long)boundary);
   INFO("%s: answered in the window: %llu read hits, %llu store hits, %llu read misses, %llu store misses", name,
        (unsigned long long)by_kind[0], (unsigned long long)by_kind[1], (unsigned long long)by_kind[2],
@@ -233,12 +258,18 @@ RunResult isolation_run(Tb& tb, const StreamProgram& program, const HeldReads& h
 
 }  // namespace
 
-double isolation_ratio(Tb& tb, const HeldReads& held, const std::string& label, int* burst_accepted) {
+double isolation_ratio(Tb& tb, const HeldLoad& held, const std::string& label, int* burst_accepted) {
+  if (per_sm(held) > kPlaces || held.stores + held.atomics < 1 || first_streamer(held) >= kCfg.num_sm) {
+    ERROR("%s: %d requests per sm from %d sms do not fit the places and the streaming sms", label.c_str(),
+          per_sm(held), held.sms);
+    return 0.0;
+  }
   StreamProgram program(tb.rng.next(), held);
   RunResult free_run = isolation_run(tb, program, held, false);
   RunResult held_run = isolation_run(tb, program, held, true);
   tb.report(label + " unthrottled responses per cycle", free_run.throughput);
   tb.report(label + " throttled responses per cycle", held_run.throughput);
+  tb.report(label + " requests waiting at the start of the streaming", held_run.waiting_at_start);
   if (burst_accepted != nullptr) *burst_accepted = held_run.burst_accepted_min;
   double ratio = free_run.throughput > 0 ? held_run.throughput / free_run.throughput : 0.0;
   if (free_run.responses == 0) ERROR("the unthrottled run answered no streaming request in its window");
@@ -248,8 +279,10 @@ double isolation_ratio(Tb& tb, const HeldReads& held, const std::string& label, 
 
 // one sm out of tokens for a long window must not slow the traffic of the others
 BXW_TEST(throttled_sm_isolation) {
-  HeldReads held;
-  held.readers = kCfg.num_sm >= 16 ? 4 : 2;
-  held.reads = 12;
+  HeldLoad held;
+  held.sms = kCfg.num_sm >= 16 ? 5 : 3;
+  held.stores = 1;
+  held.atomics = 1;
+  held.reads = 1;
   isolation_ratio(tb, held, "isolation");
 }

@@ -99,12 +99,22 @@ BXW_TEST(review_r23_throttled_readers) {
   const uint64_t window = 8000;
   const uint64_t bound = 1000;
   const int readers = kCfg.num_sm / 2 - 2;
-  const int reads_of_x = kCfg.held_resps - 8;
   const int first_traffic = 2 + readers;
+  const int evict_sets = kCfg.evict_jobs / 2;
+  std::vector<int> writers = {0};
+  std::vector<int> evictors;
+  for (int i = 0; i < readers; i++) (i < (readers + 1) / 2 ? writers : evictors).push_back(2 + i);
+  std::set<uint32_t> reserved;
   uint32_t next_set = 0;
   auto unused_set = [&] {
-    next_set = (next_set + 1) % kCfg.sets;
+    do next_set = (next_set + 1) % kCfg.sets;
+    while (reserved.count(next_set));
     return next_set;
+  };
+  auto reserve_set = [&] {
+    uint32_t set = unused_set();
+    reserved.insert(set);
+    return set;
   };
 
   // lines that the traffic sms will hit, one set each
@@ -116,27 +126,110 @@ BXW_TEST(review_r23_throttled_readers) {
       tb.l1[sm]->load(hit_lines[sm].back() * kLineBytes);
     }
   }
+  for (int sm : writers) tb.l1[sm]->settings.caching = false;
+  for (int sm : evictors) tb.l1[sm]->settings.caching = false;
   tb.drain();
 
-  // sm1 holds x tracked, has spent its token, and sm0's store to x makes a job that waits for the next window
+  // sm1 has spent its token and tracks x, y and every line of the eviction sets
   uint64_t boundary = throttle(tb, 1, static_cast<uint32_t>(window));
   spend_token(tb, 1, 3, unused_set(), name);
-  uint64_t x = tb.fresh_line(unused_set());
-  if (!expect_tracked(do_load(tb, 1, x * kLineBytes), name)) return;
-  auto store = tracker();
-  tb.l1[0]->store(x * kLineBytes, 0xffu, random_sector(tb.rng), kScopeGpu, handler_of(store));
-  tb.run(30);
+  uint64_t x = tb.fresh_line(reserve_set());
+  uint64_t y = tb.fresh_line(reserve_set());
+  std::vector<uint64_t> set_lines;
+  std::vector<uint32_t> eviction_sets;
+  for (int s = 0; s < evict_sets; s++) {
+    eviction_sets.push_back(reserve_set());
+    for (int way = 0; way < kCfg.ways; way++) set_lines.push_back(tb.fresh_line(eviction_sets.back()));
+  }
+  std::vector<TrackerPtr> tracked_reads;
+  for (uint64_t line : {x, y}) {
+    tracked_reads.push_back(tracker());
+    tb.l1[1]->load(line * kLineBytes, kScopeGpu, handler_of(tracked_reads.back()));
+  }
+  for (uint64_t line : set_lines) {
+    tracked_reads.push_back(tracker());
+    tb.l1[1]->load(line * kLineBytes, kScopeGpu, handler_of(tracked_reads.back()));
+  }
+  tb.run_until(
+      [&] {
+        for (const TrackerPtr& read : tracked_reads)
+          if (!read->done) return false;
+        return true;
+      },
+      4000, "sm1's reads of x, y and the eviction sets");
+  for (const TrackerPtr& read : tracked_reads)
+    if (!read->done || !expect_tracked(read->result, name)) return;
 
-  // many sms read x, and every one of those reads waits for the job
-  std::vector<TrackerPtr> x_reads;
-  for (int i = 0; i < reads_of_x; i++) {
-    x_reads.push_back(tracker());
-    tb.l1[2 + i % readers]->load(x * kLineBytes + 32 * static_cast<uint64_t>(i % kSectors), kScopeGpu,
-                                 handler_of(x_reads.back()));
+  // each writer stores to x and y, which waits for sm1's next window, and then reads them behind its stores
+  uint64_t load_start = tb.cycle;
+  std::map<int, uint64_t> accepted_before;
+  std::map<int, std::vector<TrackerPtr>> sent;
+  for (int sm : writers) accepted_before[sm] = tb.l1[sm]->accepted;
+  for (int sm : evictors) accepted_before[sm] = tb.l1[sm]->accepted;
+  std::vector<TrackerPtr> stores;
+  std::vector<TrackerPtr> ordered_reads;
+  for (size_t i = 0; i < writers.size(); i++) {
+    int sm = writers[i];
+    uint64_t sector = kSectorBytes * static_cast<uint64_t>(i % kSectors);
+    for (uint64_t line : {x, y}) {
+      stores.push_back(tracker());
+      sent[sm].push_back(stores.back());
+      tb.l1[sm]->store(line * kLineBytes + sector, 0xffu, random_sector(tb.rng), kScopeGpu,
+                       handler_of(stores.back()));
+    }
+    for (uint64_t line : {x, y}) {
+      ordered_reads.push_back(tracker());
+      sent[sm].push_back(ordered_reads.back());
+      tb.l1[sm]->load(line * kLineBytes + sector, kScopeGpu, handler_of(ordered_reads.back()));
+    }
+  }
+
+  // a miss into each eviction set must replace a line that sm1 tracks, and that eviction waits for sm1's window
+  std::vector<TrackerPtr> misses;
+  std::vector<uint64_t> miss_lines;
+  for (int s = 0; s < evict_sets; s++) {
+    int sm = evictors[static_cast<size_t>(s) % evictors.size()];
+    miss_lines.push_back(tb.fresh_line(eviction_sets[static_cast<size_t>(s)]));
+    misses.push_back(tracker());
+    sent[sm].push_back(misses.back());
+    tb.l1[sm]->load(miss_lines.back() * kLineBytes, kScopeGpu, handler_of(misses.back()));
+  }
+  tb.run(100);
+
+  // reads of every line of those sets: those of the replaced lines wait for their eviction, the others hit
+  std::vector<TrackerPtr> set_reads;
+  for (size_t i = 0; i < set_lines.size(); i++) {
+    int sm = evictors[i % evictors.size()];
+    set_reads.push_back(tracker());
+    sent[sm].push_back(set_reads.back());
+    tb.l1[sm]->load(set_lines[i] * kLineBytes, kScopeGpu, handler_of(set_reads.back()));
   }
   tb.run(60);
 
-  // hits, read misses and store misses of other sms, none to x or its set
+  // the waiting requests, counted where the unrelated traffic starts
+  auto not_done = [](const std::vector<TrackerPtr>& requests) {
+    int count = 0;
+    for (const TrackerPtr& request : requests) count += !request->done;
+    return count;
+  };
+  int in_slice = 0;
+  for (auto& entry : sent)
+    in_slice += static_cast<int>(tb.l1[entry.first]->accepted - accepted_before[entry.first]) -
+                (static_cast<int>(entry.second.size()) - not_done(entry.second));
+  int needed = static_cast<int>(stores.size() + ordered_reads.size() + misses.size()) + evict_sets;
+  int set_reads_waiting = not_done(set_reads);
+  INFO("%s: %d requests waiting in the slice when the traffic starts (%d stores, %d reads behind them, %d misses, "
+       "%d reads of the eviction sets), at least %d needed",
+       name, in_slice, not_done(stores), not_done(ordered_reads), not_done(misses), set_reads_waiting, needed);
+  tb.report("r23 requests waiting at the start of the traffic", in_slice);
+  if (in_slice < needed || not_done(stores) < static_cast<int>(stores.size()) ||
+      not_done(ordered_reads) < static_cast<int>(ordered_reads.size()) ||
+      not_done(misses) < static_cast<int>(misses.size()) || set_reads_waiting < evict_sets)
+    ERROR("%s: only %d requests waited for sm1 when the traffic started (%d needed, %d of %d reads of the eviction "
+          "sets), so the case was not reached",
+          name, in_slice, needed, set_reads_waiting, static_cast<int>(set_reads.size()));
+
+  // hits, read misses and store misses of other sms, none to the waiting lines or their sets
   std::vector<Timed> traffic;
   std::map<int, int> issued;
   const int per_sm = 24;
@@ -173,17 +266,17 @@ BXW_TEST(review_r23_throttled_readers) {
   bool in_time = tb.cycle < next_window &&
                  tb.run_until(traffic_done, next_window - tb.cycle, "the unrelated traffic before sm1's next window");
   uint64_t finished = tb.cycle;
-  int waiting = 0;
-  for (const TrackerPtr& read : x_reads)
-    if (!read->done) waiting++;
-  if (in_time && (received_invalidation(tb, 1, x) || waiting < reads_of_x || store->done))
-    ERROR("%s: the job on x ended before the unrelated traffic (%d of %d reads of x still waiting), so the case "
-          "was not reached",
-          name, waiting, reads_of_x);
+  int sm1_invalidations = 0;
+  for (const L1::Event& event : tb.l1[1]->received) sm1_invalidations += event.cycle >= load_start;
+  if (in_time && (sm1_invalidations > 0 || not_done(stores) < static_cast<int>(stores.size()) ||
+                  not_done(misses) < static_cast<int>(misses.size())))
+    ERROR("%s: sm1 took %d invalidations and %d of %zu stores and %d of %zu misses still waited when the unrelated "
+          "traffic ended, so the case was not reached",
+          name, sm1_invalidations, not_done(stores), stores.size(), not_done(misses), misses.size());
   tb.run_until(traffic_done, window, "the unrelated traffic");
   tb.hooks.pop_back();
 
-  // a request that does not touch x waits for nothing that sm1's token holds back
+  // a request that does not touch the waiting lines waits for nothing that sm1's token holds back
   uint64_t worst = 0;
   for (const Timed& timed : traffic) {
     if (!timed.done->done) continue;
@@ -197,22 +290,30 @@ BXW_TEST(review_r23_throttled_readers) {
   INFO("%s: %zu unrelated requests answered within %llu cycles each, %s @%llu, sm1's window ends @%llu", name,
        traffic.size(), (unsigned long long)worst, in_time ? "done" : "still waiting", (unsigned long long)finished,
        (unsigned long long)next_window);
+  tb.report("r23 worst unrelated latency (cycles)", static_cast<double>(worst));
 
-  // the job, the store and the reads of x complete in the next window
-  tb.run_until(
-      [&] {
-        for (const TrackerPtr& read : x_reads)
-          if (!read->done) return false;
-        return store->done;
-      },
-      2 * window, "the store to x and the reads of x");
-  uint64_t sm1_ack = ack_of(tb, 1, x, boundary);
-  if (sm1_ack < boundary + window)
-    ERROR("%s: sm1 acknowledged x @%llu, before its next window @%llu", name, (unsigned long long)sm1_ack,
-          (unsigned long long)(boundary + window));
+  // the reset values return at sm1's next window, and everything that waited completes in it
   write_budget_register(tb, reg::kBudget, 256);
   write_budget_register(tb, reg::kWindow, 256);
-  finish(tb);
+  tb.run_until(
+      [&] {
+        for (auto& entry : sent)
+          if (not_done(entry.second)) return false;
+        return true;
+      },
+      2 * window, "the requests that waited for sm1");
+  for (uint64_t line : {x, y}) {
+    uint64_t sm1_ack = ack_of(tb, 1, line, boundary);
+    if (!sm1_ack)
+      ERROR("%s: sm1 never acknowledged line %llx", name, (unsigned long long)line);
+    else if (sm1_ack < next_window)
+      ERROR("%s: sm1 acknowledged line %llx @%llu, before its next window @%llu", name, (unsigned long long)line,
+            (unsigned long long)sm1_ack, (unsigned long long)next_window);
+  }
+  std::vector<uint64_t> lines = {x, y};
+  lines.insert(lines.end(), set_lines.begin(), set_lines.end());
+  lines.insert(lines.end(), miss_lines.begin(), miss_lines.end());
+  finish(tb, lines);
 }
 
 BXW_TEST(review_r24_unrelated_target) {

@@ -379,9 +379,11 @@ Tests
    * - ``model_ce3_replay_overtake``
      - Counterexample 3: every MSHR held, one SM stores and reads an absent
        line, and the read is swept over 39 cycles around the last beat that
-       frees an MSHR. Because the AR lag varies from run to run, further runs
-       are aimed at the gaps until the port log shows the read accepted on
-       each of the 12 cycles before the store's AR in some run
+       frees an MSHR. Each line is placed in a set with a free way, so that
+       no eviction job delays its AR. Because the AR lag still varies by a
+       cycle or two, further runs are aimed at the gaps until the port log
+       shows the read accepted on each of the 12 cycles before the store's
+       AR in some run
      - Ordering; R4
    * - ``model_ce4_cross_sm_replay``
      - Counterexample 4: a store and a read of one absent line from two SMs
@@ -401,9 +403,13 @@ Tests
        after an acquire must return the store
      - Ordering
    * - ``review_r16_read_waits_for_job``
-     - ``BUDGET`` 1 holds SM 1's invalidation of X while SM 2 reads X and
-       publishes a flag that SM 1 acquires. A read that returns the new X must
-       be answered after SM 1's acknowledge, and SM 1 must then load the new X
+     - ``BUDGET`` 1 holds SM 0's store to X, which SM 1 tracks, until SM 1's
+       next window, while SM 2 reads X. SM 1 acknowledges the invalidation
+       1,500 cycles after it arrives, and SM 4 reads X in that time and then
+       publishes a flag that SM 1 acquires. SM 4's read must be accepted
+       while the invalidation is outstanding and return the new X untracked.
+       A read that returns the new X must be answered after SM 1's
+       acknowledge, and SM 1 must then load the new X
      - Invalidations; R16
    * - ``review_r17_refetch_during_eviction``
      - X evicted while SM 1 acknowledges slowly, then refetched and stored

@@ -209,10 +209,14 @@ struct SweepPoint {
 void replay_sweep(Tb& tb, int store_sm, int read_sm, const char* name) {
   for (int sm : {store_sm, read_sm}) tb.l1[sm]->settings.caching = false;
   MshrWall wall(tb);
-  uint32_t set = static_cast<uint32_t>(kCfg.sets - 1);
   std::vector<SweepPoint> points;
+  int runs = 0;
 
+  // each line goes to a set that the wall never uses and that still has a free way, because a victim
+  // tracked by the reader needs an eviction job, and its acknowledge delay would move the AR
   auto run_point = [&](int64_t delta) {
+    int per_set = std::max(1, kCfg.ways / 2);
+    uint32_t set = static_cast<uint32_t>((kCfg.mshrs + 8 + runs++ / per_set) % kCfg.sets);
     if (!wall.build(2, set)) {
       ERROR("%s: the MSHRs could not all be occupied", name);
       return false;
@@ -273,7 +277,7 @@ void replay_sweep(Tb& tb, int store_sm, int read_sm, const char* name) {
   for (int64_t delta = -6; delta <= 32; delta++)
     if (!run_point(delta)) return;
 
-  // the AR lag varies from run to run, so further runs are aimed at the gaps from the nearest run
+  // the AR lag still varies by a cycle or two, so further runs are aimed at the gaps from the nearest run
   for (int extra = 0; extra < 48; extra++) {
     std::vector<int64_t> gaps = missing();
     if (gaps.empty() || points.empty()) break;

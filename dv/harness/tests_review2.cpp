@@ -14,39 +14,60 @@ BXW_TEST(review_r16_read_waits_for_job) {
   uint64_t flag = tb.fresh_line(251 % kCfg.sets);
   spend_token(tb, 1, 3, 252 % kCfg.sets, name);
 
+  // sm1 keeps its tracked copy of x for long after the invalidation arrives, so the job stays live
   expect_tracked(do_load(tb, 1, x * kLineBytes), name);
+  ack_delay(tb, 1, 1500);
   Sector data = random_sector(tb.rng);
   auto store = tracker();
   tb.l1[0]->store(x * kLineBytes, 0xffffffffu, data, kScopeGpu, handler_of(store));
   tb.run(30);
   if (received_invalidation(tb, 1, x)) ERROR("%s: sm1 received the invalidation of x without a token", name);
 
-  // sm2 reads x while sm1's invalidation waits for the next window
-  auto read = tracker();
-  tb.l1[2]->load(x * kLineBytes, kScopeGpu, handler_of(read));
-  tb.run_until([&] { return read->done; }, 9000, "sm2's read of x");
-  uint64_t sm1_ack = tb.l1[1]->ack_cycle(x);
-  if (read->done && read->result.status == kStatusOk) {
-    // the order of the read and the store is free, but a read that returns the new x came after the store
-    if (same_bytes(read->result.data, data) && (!sm1_ack || read->result.first_valid <= sm1_ack))
-      ERROR("%s: sm2 got the new x at %llu before sm1 acknowledged its invalidation (at %llu)", name,
-            (unsigned long long)read->result.first_valid, (unsigned long long)sm1_ack);
-    if (!same_bytes(read->result.data, data))
-      INFO("%s: sm2's read was performed before the store and returned the old x", name);
-    if (read->result.accept >= tb.l1[1]->receive_cycle(x))
-      ERROR("%s: sm2's read was accepted after the invalidation was sent, so the case was not reached", name);
-  }
-  INFO("%s: window from %llu, read accepted @%llu, sm1 acknowledged @%llu", name, (unsigned long long)window_start,
-       (unsigned long long)read->result.accept, (unsigned long long)sm1_ack);
+  // sm2 reads x while the store waits for sm1's next window
+  auto early = tracker();
+  tb.l1[2]->load(x * kLineBytes, kScopeGpu, handler_of(early));
+  tb.run_until([&] { return early->done; }, 9000, "sm2's read of x");
+  tb.run_until([&] { return received_invalidation(tb, 1, x); }, 9000, "sm1's invalidation of x");
+  uint64_t sent = tb.l1[1]->receive_cycle(x);
 
-  // sm2 publishes a flag, sm1 acquires it and loads x
-  do_store(tb, 2, flag * kLineBytes, 0x1u, random_sector(tb.rng));
+  // sm4 reads x while sm1's invalidation is unacknowledged
+  auto read = tracker();
+  tb.l1[4]->load(x * kLineBytes, kScopeGpu, handler_of(read));
+  tb.run_until([&] { return read->done; }, 9000, "sm4's read of x");
+  uint64_t sm1_ack = tb.l1[1]->ack_cycle(x);
+  if (early->done && early->result.status == kStatusOk) {
+    // the order of this read and the store is free, but a read that returns the new x came after the store
+    if (same_bytes(early->result.data, data) && (!sm1_ack || early->result.first_valid <= sm1_ack))
+      ERROR("%s: sm2 got the new x at %llu before sm1 acknowledged its invalidation (at %llu)", name,
+            (unsigned long long)early->result.first_valid, (unsigned long long)sm1_ack);
+    if (!same_bytes(early->result.data, data))
+      INFO("%s: sm2's read was performed before the store and returned the old x", name);
+  }
+  if (read->done && read->result.status == kStatusOk) {
+    if (!sent || read->result.accept < sent || (sm1_ack && read->result.accept >= sm1_ack))
+      ERROR("%s: sm4's read was not accepted while sm1's invalidation was outstanding, so the case was not reached",
+            name);
+
+    // the store was performed before its job sent the invalidation, so this read comes after it
+    if (!same_bytes(read->result.data, data)) ERROR("%s: sm4's read returned the old x during the job", name);
+    if (!sm1_ack || read->result.first_valid <= sm1_ack)
+      ERROR("%s: sm4 got x at %llu before sm1 acknowledged its invalidation (at %llu)", name,
+            (unsigned long long)read->result.first_valid, (unsigned long long)sm1_ack);
+    if (read->result.tracked) ERROR("%s: sm4's read was delivered tracked while x had a live job", name);
+  }
+  INFO("%s: window from %llu, sm1's invalidation @%llu, sm4's read accepted @%llu, sm1 acknowledged @%llu", name,
+       (unsigned long long)window_start, (unsigned long long)sent, (unsigned long long)read->result.accept,
+       (unsigned long long)sm1_ack);
+
+  // sm4 publishes a flag, sm1 acquires it and loads x
+  do_store(tb, 4, flag * kLineBytes, 0x1u, random_sector(tb.rng));
   tb.run_until([&] { return store->done; }, 9000, "the store to x");
   tb.l1[1]->acquire();
   do_load(tb, 1, flag * kLineBytes);
   Completion seen = do_load(tb, 1, x * kLineBytes);
   if (seen.status == kStatusOk && !same_bytes(seen.data, data))
-    ERROR("%s: sm1 loads the old x after acquiring the flag published by sm2", name);
+    ERROR("%s: sm1 loads the old x after acquiring the flag published by sm4", name);
+  ack_delay(tb, 1, 4);
   write_budget_register(tb, reg::kBudget, 256);
   write_budget_register(tb, reg::kWindow, 256);
   finish(tb);

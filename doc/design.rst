@@ -30,9 +30,8 @@ Pipeline operations
 Every operation in the tag pipeline is an ``op_t``. ``src`` tells whether it
 came from an SM queue, the replay queue or an MSHR, and ``op_type`` whether it
 is a request, a fill-done pass, an MSHR target or a job-done pass. Requests
-carry the whole ``req_t`` together with the line address, the hashed set, the
-issue sequence number and a flag that records whether it holds an issue
-credit. Only MSHR targets hold one when they enter the pipeline.
+carry the whole ``req_t`` together with the line address, the hashed set and
+the issue sequence number.
 
 ``bxw_ingress`` presents one operation per cycle on a valid and ready pair.
 ``bxw_mshr`` presents its own operations on a second valid and ready pair and
@@ -80,7 +79,9 @@ Outcomes at T3
      - Action
    * - Live open MSHR for the line, target list not full, pool entry free
        for a store
-     - Append a target (``mshr_append_t``). Store data goes to the pool.
+     - Append a target (``mshr_append_t``). Store data goes to the pool. A
+       store or atomic that another SM may share by then waits instead
+       (``WaitFill``, see Replay queue).
    * - Live MSHR for the line that is closed or full, no pool entry
      - Replay.
    * - Read or store hit on a valid sector
@@ -91,7 +92,9 @@ Outcomes at T3
      - Allocate an MSHR (``mshr_alloc_t``). Absent line: victim chosen,
        retagged at T4 and marked busy. A dirty victim takes a write-back
        entry and a tracker entry and a readout command is sent to
-       ``bxw_data``.
+       ``bxw_data``. A store or atomic that misses a sector of a resident
+       line with a sharer other than its SM allocates without a target and
+       waits for the fill (``WaitFill``).
    * - Victim fill
      - Kept: ``DataWrite`` of the whole sector, answered ``RspVictimAck``.
        Dropped: acknowledged through a ``DataRespond`` command. See Victim
@@ -121,54 +124,63 @@ Replay queue
 ``bxw_ingress`` holds two replay queues, the shared queue of
 ``Cfg.ReplayDepth`` entries and the hold queue of ``SmLiveOps`` (4) entries
 per SM, 128 in the large build and 32 in the small one. A replayed operation
-waits in the hold queue when it waits for an invalidation job
-(``WaitReadHold`` or ``WaitEvictJob``), for a blocked SM (``WaitSm``), for an
-issue credit (``WaitCredit``), or for order behind a hold queue entry of its
-line. Every other replay waits in the shared queue. An entry of the
-shared queue waits until an unblock pulse (an MSHR, pool entry, write-back
-entry or tracker entry freed) or was written within four cycles of one. A
-``WaitPool`` entry waits for ``pool_release`` instead, the number of
-store-data pool entries freed in the cycle. A release of n entries releases
-the n oldest ``WaitPool`` entries that are still waiting. Releases that find
-fewer such entries are kept for four cycles and release ``WaitPool`` entries
-written in that time, because a store that was between T0 and T3 when the
-entry was freed saw the pool empty. A store released this way that leaves T3
-replayed for another reason (its victim has no write-back entry, for example)
-has left the pool entry free, so ``bxw_ingress`` hands its release on to the
-next ``WaitPool`` entry. The in-flight FIFO records which operations were
-released for the pool. An entry of the hold queue waits in the same way for a
-wake, which is ``hold_release`` (``bxw_binv`` releases a read slot or frees an
-eviction job), ``sm_unblock`` (an SM is no longer blocked) or a job that dies
-(``job_done``, ORed with ``sm_unblock`` in the top), or a credit return while
-the issue credit count is zero. A wake releases every waiting entry of
-the hold queue, and each entry decides again at T3. A ``WaitOrder`` entry is
-written to the hold queue already released when no entry ahead of it waits,
-because the queue order alone keeps it behind the older entries of its line,
-and no wake need come after they have left. Otherwise it waits for the pulse that releases
-the entries ahead of it. Waiting entries leave in order within each queue and
-ahead of new requests, the shared head first. New requests are not issued, and
-the hold head does not leave, while the free shared entries do not cover the
-operations in flight between issue and T3, so every operation in flight can
-always be replayed. The hold queue does not count in this check.
+waits in the hold queue when it waits for a read slot or an eviction job
+(``WaitReadHold`` or ``WaitEvictJob``), for the admission of its
+invalidations (``WaitSm``), for an issue credit (``WaitCredit``), for a fill
+(``WaitFill``), or for order behind a hold queue entry that orders it. Every
+other replay waits in the shared queue. An entry of the shared queue waits
+until an unblock pulse (an MSHR, pool entry, write-back entry or tracker entry
+freed) or was written within four cycles of one. A ``WaitPool`` entry waits
+for ``pool_release`` instead, the number of store-data pool entries freed in
+the cycle. A release of n entries releases the n oldest ``WaitPool`` entries
+that are still waiting. Releases that find fewer such entries are kept for four
+cycles and release ``WaitPool`` entries written in that time, because a store
+that was between T0 and T3 when the entry was freed saw the pool empty. A store
+released this way that leaves T3 replayed for another reason (its victim has
+no write-back entry, for example) has left the pool entry free, so
+``bxw_ingress`` hands its release on to the next ``WaitPool`` entry. The
+in-flight FIFO records which operations were released for the pool.
 
-Each SM has a count of its waiting operations, which goes up when one of its
-operations is written to the hold queue and down when an operation that left
-the hold queue leaves T3 without being written back to it. The arbiter skips
-an SM while its count is not zero, so from then on the SM adds only the
-operations that it had issued before. ``bxw_ingress`` keeps the SM and the
-source (hold queue or not) of every operation in flight in a FIFO of
-``Cfg.ReplayDepth`` entries, which pops at ``retire``. Operations leave T3 in
-issue order, so its head is the retiring operation.
+An entry of the hold queue waits in the same way for a wake, and a wake
+releases every waiting entry, each of which decides again at T3. The wakes are:
 
-An SM has more than one waiting operation only with operations that it had
-issued before its first one was written to the hold queue, and these are
-bounded by a second count per SM, of its live operations. An operation is live
-from the cycle it leaves the SM's port queue for the group register until it
-leaves T3 without being written to either replay queue. The arbiter also skips
-an SM while ``SmLiveOps`` of its operations are live. Every waiting operation
-is live, so no SM ever has more than ``SmLiveOps`` entries in the hold queue,
-and a hold push always finds room (assertion ``hold_push_finds_room``).
-Waiters never take a shared entry or stop the issue of unrelated requests.
+* ``hold_release`` (``bxw_binv`` released a read slot or freed an eviction
+  job), while the hold queue holds a ``WaitReadHold`` or ``WaitEvictJob``
+  entry. An entry of these kinds that is written in the cycle of a release that
+  found none, or in the four cycles after it, wakes the queue one cycle later,
+  because its T3 decision may have missed the release;
+* ``sm_unblock`` from ``bxw_binv`` (see Invalidations and budgets);
+* a credit return while the issue credit count is zero;
+* the fill-done pass of a line that a ``WaitFill`` entry waits for
+  (``fill_end`` with the line, compared with every ``WaitFill`` entry). A
+  ``WaitFill`` entry is always written before the fill-done pass of its line
+  reaches T3, because it met the MSHR open;
+* the order wake described below.
+
+An entry written within four cycles of a wake is written released. A
+``WaitOrder`` entry is written released when no entry ahead of it waits,
+because the queue order alone keeps it behind the older entries of its line.
+When only entries that do not order it wait ahead of it, it is written waiting
+and the order wake is armed, which releases the queue when the head is a
+waiting entry, that is when the released entries ahead have left. Otherwise it
+waits for the wake that releases the entry that orders it. Waiting entries
+leave in order within each queue and ahead of new requests, the shared head
+first. New requests are not issued, and the hold head does not leave, while the
+free shared entries do not cover the operations in flight between issue and
+T3, so every operation in flight can always be replayed. The hold queue does
+not count in this check.
+
+An operation is live from the cycle it leaves the SM's port queue for the
+group register until it leaves T3 without being written to either replay
+queue. The arbiter skips an SM while ``SmLiveOps`` of its operations are
+live, and for no other reason of the hold queue, so an SM with waiting
+operations goes on issuing while it has fewer than four live ones. Every
+waiting operation is live, so no SM ever has more than ``SmLiveOps`` entries
+in the hold queue, and a hold push always finds room (assertion
+``hold_push_finds_room``). Waiters never take a shared entry.
+``bxw_ingress`` keeps the SM and the source of every operation in flight in a
+FIFO of ``Cfg.ReplayDepth`` entries, which pops at ``retire``. Operations
+leave T3 in issue order, so its head is the retiring operation.
 
 An operation is live for five cycles when it passes T3 at once (the cycle it
 leaves the port queue, the group register, T0, T2 and T3). The arbiter reads a
@@ -179,14 +191,17 @@ costs nothing, because the round-robin turn of each SM is then at least two
 cycles.
 
 An operation whose line matches, at T2, an older (sequence number) entry of
-either queue is replayed at T3 too. ``bxw_ingress`` makes this compare on the
-line and sequence number that the tag pipeline sends from its T2 register, so
-the queue contents stay inside ``bxw_ingress``. The result is registered at
-T3. The arbiter also skips every SM whose head
-request matches a line in the shared queue, on the low 16 bits of the line.
-Heads are not compared with the hold queue. A head of a held line is issued,
-replayed for order at T3 into the hold queue, and its SM is then skipped, so
-no compare of the 32 heads against the hold queue is needed.
+either queue that orders it is replayed at T3 too. An entry waiting with
+``WaitSm``, ``WaitCredit``, ``WaitFill`` or ``WaitOrder`` orders only the
+operations of its own SM, because order across SMs is free and such an entry
+must not hold back another SM. Every other entry orders every SM.
+``bxw_ingress`` makes this compare on the line, sequence number and SM that
+the tag pipeline sends from its T2 register, so the queue contents stay inside
+``bxw_ingress``. The result is registered at T3. The arbiter also skips every
+SM whose head request matches a line in the shared queue, on the low 16 bits
+of the line. Heads are not compared with the hold queue. A head of a line with
+a waiting entry of its SM is issued and replayed for order at T3 into the hold
+queue.
 
 A replayed operation carries in ``replay_wait`` what it waits for:
 
@@ -219,16 +234,23 @@ A replayed operation carries in ``replay_wait`` what it waits for:
      - A read of a line with a live job and no read slot offered
      - Nothing
    * - ``WaitSm``
-     - A store or atomic that needs an issue credit (see Tracking and
-       back-invalidation) while another sharer of its line is blocked, or
-       while its own live job has an invalidation still to send to a blocked
-       SM
+     - A store, atomic, line removal or eviction merge whose invalidations
+       are not admitted (see Invalidations and budgets)
      - Nothing
    * - ``WaitCredit``
-     - A store or atomic that needs an issue credit while none is left
+     - An admitted store or atomic that would be held on a job while no issue
+       credit is left
+     - Nothing
+   * - ``WaitFill``
+     - A store or atomic (not system scope) that would be queued on a miss
+       while another SM may share its line when the target is performed: it
+       misses a sector of a resident line with a sharer other than its SM
+       (the MSHR is allocated without a target, as for a system-scope store),
+       or it meets an open MSHR of a line with such a sharer or with a read
+       target of another SM
      - Nothing
    * - ``WaitOrder``
-     - An older replay of the same line
+     - An older replay of the same line that orders it
      - Nothing
 
 A ``WaitVictim`` operation chooses its victim again. The tag pipeline pulses
@@ -239,11 +261,11 @@ T2 the victim choice prefers ways without sharers for it as for a low budget.
 queue holds a ``WaitMshr`` or a ``WaitEvictJob`` entry. A new request is
 replayed while the flag of the resource it needs is set, so it cannot take a
 resource that a waiting replay needs. Reads waiting for read slots, stores
-and atomics waiting for a blocked SM or a credit, and the requests of their
-lines behind them, do not compete for MSHRs and hold back only their own SMs.
-An SM whose invalidations are throttled therefore delays only the lines that
-wait for its acknowledges and the SMs that read or write them, and the
-requests of other ports go on.
+and atomics waiting for admission, a credit or a fill, and the requests of
+their SMs to their lines, do not compete for MSHRs and take only the places of
+their own SMs. An SM whose invalidations are throttled therefore delays only
+the acknowledges and reads that wait for it and the stores and atomics that
+need it, and the requests of other ports go on.
 
 Sequence numbers are given in issue order at the ingress output register
 (T0), so only a replayed request can be older than one ahead of it. A replayed
@@ -555,24 +577,24 @@ The sink uses the same name with ``_i``. The top connects them by name.
      - ``retire`` (pulse)
      - An ingress operation left T3, performed or replayed.
    * - tagpipe to ingress
-     - ``credit_return`` (count, 6 bits)
-     - Issue credits given back by MSHR targets that are not held, and by a
-       failed fill-done pass for its targets.
-   * - tagpipe to ingress
      - ``credit_take``, with ``credit_ok`` back
      - ``credit_take`` is high when the operation in T3 takes an issue
        credit. ``credit_ok`` is high while the registered count is not zero.
        T3 is the only taker, so the count is exact there.
    * - tagpipe to ingress
-     - ``order_line``, ``order_seq``
-     - Line and sequence number of the operation in T2, from its register.
+     - ``order_line``, ``order_seq``, ``order_sm``
+     - Line, sequence number and SM of the operation in T2, from its
+       register.
    * - ingress to tagpipe
-     - ``order_match``, ``replay_waiting``, ``evict_waiting``
-     - ``order_match`` is high when an entry of either replay queue holds
-       the line of ``order_line`` with an older sequence number, compared
-       combinationally and registered at T3 by the tag pipeline. The flags
-       are registered and tell that the queues hold a ``WaitMshr`` or
-       ``WaitPool``, or a ``WaitEvictJob`` entry.
+     - ``order_match``, ``replay_waiting``, ``evict_waiting``,
+       ``hold_sm_waiting``
+     - ``order_match`` is high when an entry of either replay queue that
+       orders the operation holds the line of ``order_line`` with an older
+       sequence number, compared combinationally and registered at T3 by the
+       tag pipeline. The flags are registered and tell that the queues hold a
+       ``WaitMshr`` or ``WaitPool``, or a ``WaitEvictJob`` entry, and that the
+       hold queue holds a ``WaitSm`` entry or one is on its way from it to
+       T3.
    * - tagpipe to ingress
      - ``init_done``
      - The tag RAM walk after reset is complete. No request is accepted before.
@@ -591,11 +613,11 @@ The sink uses the same name with ``_i``. The top connects them by name.
    * - binv to ingress
      - ``hold_release`` (pulse, also ORed into ``unblock``)
      - A read slot was released or an eviction job freed. Opens the hold
-       queue.
+       queue while it holds a ``WaitReadHold`` or ``WaitEvictJob`` entry.
    * - binv to ingress
      - ``sm_unblock``
-     - An SM that was blocked in the previous cycle is not blocked now.
-       Opens the hold queue.
+     - A store waiting for admission may now pass (see Invalidations and
+       budgets). Opens the hold queue.
    * - tagpipe to mshr
      - ``cam_line`` (T2 line), with ``cam_hit`` and ``cam_index`` back
      - Combinational CAM compare in T2. Only entries not yet freed match.
@@ -719,61 +741,55 @@ first invalidation of a new or merged SM leaves one cycle later than it would
 from a table written at T3. A reused index becomes visible to the lookups no
 earlier than before, so the four-cycle quarantine still holds.
 
-Capacity is reserved in classes. A store or atomic that can be held on a job
+Capacity is reserved in classes. A store or atomic that is held on a job
 takes an issue credit (``Cfg.IssueCredits``), which covers one job and one
-held response. Eviction jobs are limited to ``Cfg.EvictJobs`` and
-are checked at T3. Reads that must wait for a job take one of
-``Cfg.ReadHolds`` held slots, also checked at T3. The table therefore never
-overflows: ``Cfg.Jobs = Cfg.IssueCredits + Cfg.EvictJobs`` and
-``Cfg.HeldResps = Cfg.IssueCredits + Cfg.ReadHolds``.
+held response. Eviction jobs, and the removal jobs of system-scope atomics,
+are limited to ``Cfg.EvictJobs`` and are checked at T3. Reads that must wait
+for a job take one of ``Cfg.ReadHolds`` held slots, also checked at T3. The
+table therefore never overflows: ``Cfg.Jobs = Cfg.IssueCredits +
+Cfg.EvictJobs`` and ``Cfg.HeldResps = Cfg.IssueCredits + Cfg.ReadHolds``.
 
-The credit is taken at T3, from the registered count in ``bxw_ingress``,
-by a store or atomic from the ingress that is about to:
+The credit is taken at T3, from the registered count in ``bxw_ingress``, by a
+store or atomic from the ingress that is performed and held on a job (it
+creates a store job or merges into a live one). It is returned when its held
+slot is released. No other operation takes one, and MSHR targets never hold
+one. A store or atomic that is queued on a miss cannot need a job when its
+target is performed, because T3 queues it only when no other SM can share the
+line by then: every later request of the line meets the MSHR, so sharers are
+added only by read targets of the MSHR, and a store or atomic is not queued
+behind a read target of another SM or on a resident line with another sharer
+(``WaitFill``). The AR of an MSHR waits for the live job of its line, so no
+job is live when its targets are performed. The assertions
+``target_never_held``, ``held_write_has_credit``, ``store_job_has_credit``
+and ``credit_only_for_held_write`` check these rules.
 
-* be held on a job (it creates a store job or merges into a live one),
-* be appended to a live MSHR as a target, or
-* allocate an MSHR for a resident line that has a sharer other than the
-  requester.
+A store or atomic that would be held on a job needs an invalidation of every
+SM in its other sharers. It is admitted only when each of them can take one
+more invalidation in the current window (``sm_admit``, see Invalidations and
+budgets). ``sm_admit`` is registered and does not see the job command of the
+previous cycle, so the tag pipeline keeps the SMs named by the counted command
+that it issued in the previous cycle, and for those SMs it reads
+``sm_admit2``, which tells that the SM can take two more. A store or atomic
+that is not admitted is replayed with ``WaitSm`` and takes no credit and
+issues no command, and its missing SMs go to ``bxw_binv`` on ``refused``.
+An admitted store or atomic that finds the credit count at zero is replayed
+with ``WaitCredit``. Both wait in the hold queue, in the places of their own
+SM.
 
-Any other store or atomic takes no credit. A store or atomic that allocates
-for a new frame, or for a line without another sharer, cannot need a job when
-its target is performed: every later request of the line meets the MSHR, the
-fill-done pass serves no read ahead of the first target, and the AR waits for
-the live job of the line. An appended store or atomic keeps its credit until
-it is performed, because the fill-done pass may add sharers ahead of it. The
-credit travels in the target record and returns at T3 when the target is not
-held, or with the failed fill-done pass. A held store or atomic returns it
-when its slot is released. The assertion ``held_write_has_credit`` checks
-that every held store or atomic has its credit, and ``store_job_has_credit``
-that every store job was created with one.
+A system-scope atomic that removes a line with sharers, and an allocation
+whose victim line has a live store job to which its eviction adds sharers,
+are admitted in the same way and replayed with ``WaitSm`` when they are not.
+These commands, and the creates and merges of held stores and atomics, are
+marked ``counted``. Plain eviction jobs are not counted and are never refused
+for the budget.
 
-``bxw_binv`` reports an SM as blocked (``sm_blocked``, registered) while the
-invalidations still to send to it by jobs that hold an issue credit, those of
-the registered job command included, are at least one and at least as many
-as its tokens left in the window or as its link credits. A job holds a credit
-from a create or merge by a store or atomic that is held on it. Eviction jobs
-are not counted, because at every window boundary they can spend the tokens
-before a waiting store is tried again, and a store counted against them could
-then wait for as long as misses keep evicting lines of the SM. One store job
-can therefore always be created for an SM with no token left, and it takes
-its turn among the eviction jobs in the round-robin choice of invalidations. The job
-status of T3 also reports whether the job still has an invalidation to send
-to a blocked SM. A store or atomic that needs a credit is replayed
-(``WaitSm``) and takes none while another sharer of its line is blocked, or
-while the live job of its line is blocked in this way. When it needs a
-credit and the count is zero, it is replayed with ``WaitCredit``. Both wait
-in the hold queue, so only their own SM and the later requests of their line
-are held back.
-
-The flag is registered, and the job command of T3 reaches the count one
-cycle later, so the operation of the next cycle does not see it. A store job
-can therefore name an SM one invalidation beyond what the SM can take, and
-one more store can merge into that job in the next cycle. At most two credits
-per blocked SM are held this way at any time, besides the one store job that
-an SM without tokens always admits, because the SM is blocked again until
-that invalidation has left. They are returned once the SM has a token and a
-link credit again. Store targets and eviction jobs are not held back, and an
-eviction job can take the last token ahead of a store job that passed.
+Stores that were refused go first. The tag pipeline keeps a bit per SM that
+is set by a refusal for that SM and cleared when a ``WaitSm`` replay is
+admitted for it, and every bit clears while ``hold_sm_waiting`` is low. While
+the bit of an SM is set, a store or atomic that needs it and does not come
+from the hold queue as a ``WaitSm`` replay is refused too. The waiting stores
+leave the hold queue in order and ahead of new requests, so they take the
+SM's tokens first, oldest first.
 
 The tag pipeline issues at most one job command (``job_cmd_t``) per operation
 at T3:
@@ -785,11 +801,11 @@ at T3:
      - Job command
    * - Store or atomic performed on a line with sharers other than the writer,
        no live job for the line
-     - ``create``, ``store``, the other sharers in ``sms``, ``hold``. Takes
-       an issue credit, or uses the credit of the target.
+     - ``create``, ``store``, ``counted``, the other sharers in ``sms``,
+       ``hold``. Takes an issue credit.
    * - Store or atomic performed on a line with a live job
      - Merge into the live job with the other sharers (``bxw_binv`` adds only
-       SMs in neither vector), ``hold``.
+       SMs in neither vector), ``counted``, ``hold``. Takes an issue credit.
    * - Read performed on a line with a live job
      - Merge with ``sms`` zero, ``hold`` and ``hold_read``. Delivered
        untracked. Replayed (ingress) when no read slot is offered.
@@ -797,7 +813,12 @@ at T3:
      - ``create`` with the victim's sharers, not ``store``, no hold. Replayed
        when no eviction job is offered.
    * - Allocation whose victim line has a live job
-     - Merge with the victim's sharers, no hold.
+     - Merge with the victim's sharers, ``counted`` (the job is a store job),
+       no hold. Replayed with ``WaitSm`` when a victim sharer is not
+       admitted.
+   * - System-scope atomic removing a line with sharers, no live job
+     - ``create`` with the sharers, ``counted``, not ``store``, no hold.
+       Takes an eviction job.
 
 Sharer bits leave a way only in the cycle in which the same bits are named in
 ``sms`` of a job command for that line (an assertion checks this), so every
@@ -835,9 +856,47 @@ that is not busy and whose line has a live job has the bit set, because only a
 store job can be live for such a line. The victim lookup at T3 is exact, so an
 allocation that evicts such a way merges into its job and waits for it.
 
-Invalidations are chosen per SM from the jobs whose send bit for that SM is
-set, and one is sent per SM and cycle when the SM has a link credit and a
-token. Acknowledges and credit returns are taken every cycle. An invalidation
+Invalidations and budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job is counted when a command with ``counted`` created it or merged into it.
+``bxw_binv_send`` keeps per SM the tokens left in the window (t), the link
+credits (l) and the number of invalidations that counted jobs still have to
+send to it (P), and takes the registered command as Q, one when it adds the SM
+to a counted job. An invalidation is chosen per SM and cycle from the jobs
+whose send bit for the SM is set. A counted invalidation goes first, round-robin
+over the counted jobs, when t and l are at least 1. Otherwise an invalidation
+of an uncounted (eviction) job may go, round-robin over those jobs, while the
+SM's lock is set and t - (P + Q) and l - (P + Q) are at least 1, so an
+eviction never takes the token or the link credit of an admitted
+invalidation.
+
+The flags of an SM are registered from the values of the next cycle (t after
+this cycle's send and the refill at a window boundary, P after this cycle's
+counted send with Q added, l after sends and returns), without the command
+that T3 issues in this cycle:
+
+* the lock is set while an uncounted job has an invalidation to send to the
+  SM, l - P is at least 1 and t - P is at least 1, or 2 while ``want`` is set;
+* ``sm_admit`` is set while t - P and l - P are at least 1, or at least 2
+  while the lock is set;
+* ``sm_admit2`` is the same with one more.
+
+T3 admits for an SM by ``sm_admit``, or by ``sm_admit2`` for an SM that its
+counted command of the previous cycle named (see Capacity), so the tokens
+left never fall below P + Q while ``BUDGET`` is not lowered (assertion
+``a_counted_covered``, proof ``binv_send``). ``want`` is set by a refusal for
+the SM. At a window boundary it stays set only if a store was refused for the
+SM in the window that ended and none was admitted for it, so stores and
+evictions take turns when both wait and ``BUDGET`` is 1. Each class has its
+own round-robin pointer, so counted sends never move the pointer past a
+waiting eviction job.
+
+``sm_unblock`` wakes the hold queue when ``sm_admit`` of an SM rises, or at a
+window boundary, and a store was refused for that SM since the last wake, and
+also when an SM refused in the previous cycle is admitted, because a store
+refused only for the command in T4 can see its SM stay admissible without an
+edge. Acknowledges and credit returns are taken every cycle. An invalidation
 reaches ``inv_valid_o`` in the cycle after it is chosen, so the token windows
 run one cycle ahead of the windows at the port. A window takes ``BUDGET`` and
 ``WINDOW`` from two cycles before it opens at the port, and the first window
@@ -948,18 +1007,21 @@ Additional signals
      - Released held responses.
    * - binv to ingress
      - ``credit_return`` (1 bit)
-     - A store or atomic slot was released. Added to the tag pipeline's
-       count in the top.
+     - A store or atomic slot was released, which returns its issue credit.
+       No other unit returns credits.
    * - binv to tagpipe
      - ``low_budget``
      - Registered. Some SM has fewer tokens than ``LOW_MARK``, fewer than
        four jobs are free, or no eviction job is offered.
    * - binv to tagpipe
-     - ``sm_blocked`` (one bit per SM), and ``blocked`` in ``job_status``
-     - Registered. The SM's invalidations still to send by jobs that hold an
-       issue credit are at least one and at least as many as its tokens left
-       or its link credits. ``blocked`` tells that the
-       looked-up job still has an invalidation to send to such an SM.
+     - ``sm_admit``, ``sm_admit2`` (one bit per SM)
+     - Registered. The SM can take one, or two, more invalidations of
+       admitted stores in the current window, without the job command that
+       T3 issues in the cycle in which the flags are computed.
+   * - tagpipe to binv
+     - ``refused`` (one bit per SM)
+     - The SMs that a store, atomic, removal or eviction merge refused at T3
+       needed and was not admitted for.
    * - mshr to tagpipe
      - ``tracker_cam_hit``
      - A write tracker entry holds the T2 line (``cam_line``).
@@ -1015,10 +1077,17 @@ split into local properties whose conjunction implies it.
      - ``a_send_needs_credit_and_token``, ``a_window_budget`` (a shadow count
        per SM and window), ``a_token_bound``
    * - Invalidations never wait on the request channel
-     - ``a_progress`` (an SM with a pending invalidation, a credit and a
-       token is sent one in the next cycle) and ``invalidation_has_credit``
-       in the top. The invalidation outputs depend only on the job table,
-       credits and tokens.
+     - ``a_counted_progress`` (an SM with an admitted invalidation to send
+       and a link credit is sent one in the next cycle), ``a_evict_progress``
+       (an eviction invalidation with its token and link credit is sent
+       within ``Cfg.Jobs`` cycles) and ``invalidation_has_credit`` in the top.
+       The invalidation outputs depend only on the job table, credits and
+       tokens.
+   * - An admitted invalidation has its token in its window
+     - ``a_counted_covered`` (tokens left cover the admitted invalidations
+       still to send, the registered command's included, except after a
+       lower ``BUDGET``), ``a_counted_admitted`` (a counted command names
+       only admitted SMs)
 
 System scope
 ------------

@@ -9,7 +9,9 @@ tracking and back-invalidation design as built added R22 to R27. R28 was
 found by a top-level test that hung. A code review of release 1.0 added R29 and
 R30. R31 was found in release 1.0.1 by a test at the ports, and a review of
 its fix, the issue credit taken at T3 with a wait for a throttled SM, added
-R32 to R38. Every case below held for the plan or the design in which it was found. The last column names the test or run that
+R32 to R38. A review of the plan that let stores wait for a throttled SM
+without holding shared capacity, and keep their SMs issuing, added R39 to R50.
+Every case below held for the plan or the design in which it was found. The last column names the test or run that
 covers it. A case whose fix is not complete keeps its failing test in the
 suite, listed as a known issue.
 
@@ -317,30 +319,34 @@ suite, listed as a known issue.
        targets later need its invalidations and cannot be sent back to
        wait, so they can hold every credit for several windows.
      - Performance
-     - None. A target cannot wait in the hold queue, and creating the job at
-       the allocation or delivering the earlier read targets untracked would
-       change tracked delivery. The interface specification names these
-       stores as a limit of the throttled-SM bound.
-     - ``throttled_queued_store_credits`` (listed as a known issue)
+     - A store or atomic that another SM may share when it is performed is
+       not queued on the miss. It fetches the missing sector, or waits for
+       the pending fill, in the places of its own SM (``WaitFill``), and then
+       passes T3 like any other request. Targets never need a job or a
+       credit (assertion ``target_never_held``).
+     - ``throttled_queued_store_credits``, ``store_behind_foreign_read_miss``,
+       the tag pipeline and MSHR unit testbenches
    * - R33
      - The blocked flag that T3 reads is one cycle late, so a few stores pass
        it just before an SM becomes throttled and hold their credits until
        its next window. Several throttled SMs together can hold the whole
        pool this way.
      - Performance
-     - The flag counts the job command registered in the invalidation unit,
-       which leaves one job past the last token and one store joining it for
-       each throttled SM, besides the one store job that an SM without tokens
-       admits (R35). The bound of the interface specification is stated
-       for one throttled SM. Several throttled SMs are not bounded.
-     - ``throttled_sm_store_budget`` (one throttled SM), the
-       back-invalidation unit testbench
+     - Stores are admitted per SM from registered flags that count every
+       invalidation admitted before, with a second flag for an SM that the
+       command of the previous cycle named. A store that is not admitted
+       waits without a credit, so no store holds one while it waits for a
+       window, however many SMs are throttled (R40).
+     - ``throttled_several_sms``, ``throttled_sm_store_budget``, the
+       back-invalidation unit testbench, ``binv_send``
    * - R34
      - A store that waits to join a job of a throttled SM is woken only when
        the SM stops being throttled, which other jobs of that SM can delay by
        windows after its own job has completed.
      - Performance
-     - The hold queue is also woken when a job dies.
+     - The hold queue was also woken when a job died. Stores now join only
+       jobs whose invalidations were admitted and never wait for them, so a
+       dying job wakes only waiters for read slots and eviction jobs.
      - ``throttled_store_job_wake``
    * - R35
      - Misses stream into a set in which the throttled SM tracks every way,
@@ -348,9 +354,13 @@ suite, listed as a known issue.
        tokens, they keep the SM throttled at every window, and a store that
        waits for it never passes.
      - Hang
-     - Only the invalidations of jobs that hold an issue credit count towards
-       the blocked flag, and every job gets its turn at the SM's tokens.
-     - ``throttled_store_eviction_stream``
+     - Only the invalidations of admitted (counted) jobs count towards the
+       admission of stores. Evictions take the tokens that no admitted store
+       needs, and after a window in which a store was refused for an SM and
+       none was admitted, one token of the next window is left to stores
+       (R41).
+     - ``throttled_store_eviction_stream``,
+       ``throttled_store_eviction_turns``
    * - R36
      - The hold queue leaves in order, so a store waiting for a window at its
        head would hold back the waiting reads of every other SM.
@@ -364,10 +374,9 @@ suite, listed as a known issue.
        the store leaves, so its reads of other lines wait too, which the
        interface specification did not list.
      - Specification gap
-     - The interface specification lists waiting stores and atomics among
-       the waiting requests that hold their own port.
-     - ``throttled_sm_store_budget`` (the storing SM waits while the owner of
-       the other line is served)
+     - An SM with waiting requests keeps issuing while fewer than four of its
+       requests are live, and the interface specification states that bound.
+     - ``throttled_store_port_reads``, ``throttled_store_four_waiting``
    * - R38
      - The L1s of two SMs delay their acknowledges and hold their link
        credits. Stores of other SMs to lines that these SMs track are sent
@@ -381,6 +390,128 @@ suite, listed as a known issue.
        of its ``Cfg.LinkCredits`` invalidations sent, and more when other
        stores join those jobs.
      - None (listed in the known issues)
+   * - R39
+     - Stores of SM 6 to lines that throttled SM 0 tracks wait. SM 7 reads
+       those lines. The order compare matches SM 6's older entries for every
+       SM, so SM 7's reads wait for SM 0's window, fill SM 7's four places,
+       and its read of an unrelated line waits too.
+     - Specification rule broken
+     - An entry that waits with ``WaitSm``, ``WaitCredit``, ``WaitFill`` or
+       ``WaitOrder`` orders only requests of its own SM, in the queue
+       compares, the routing into the hold queue and the checks of the
+       operations in T0 and T4. Entries waiting for shared resources still
+       order every SM.
+     - ``ingress_replay``, the tag pipeline unit testbench (directed T0 and
+       T4 cases), ``throttled_store_port_reads``
+   * - R40
+     - The lock that lets an eviction take an SM's last token is the register
+       of the present cycle, while the admission flags are computed for the
+       next cycle. In the cycle the lock is set, a store is admitted on the
+       same token, and its invalidation waits for the next window with its
+       credit.
+     - Specification rule broken
+     - Lock and admission flags are registered together from the same
+       next-cycle values, and an eviction sent under the lock needs a token
+       and a link credit beyond every admitted invalidation.
+     - ``binv_send`` (tokens cover admitted invalidations), the
+       back-invalidation unit testbench
+   * - R41
+     - BUDGET = 1. At each window boundary a store reaches T3 first and takes
+       the token before the lock of the pending eviction is set, and the want
+       rule is cleared because a store was admitted. Evictions of the SM's
+       lines lose every window, and the misses that need their frames wait
+       without bound.
+     - Hang (miss not answered)
+     - The lock is computed with the refill of the boundary, so a pending
+       eviction takes the token unless stores were refused in the window that
+       ended and none was admitted. Stores and evictions then take turns.
+     - ``throttled_store_eviction_turns``, the back-invalidation unit
+       testbench (alternation at BUDGET 1 and 2)
+   * - R42
+     - A store that misses a sector of a shared resident line fetches it
+       without a target and waits. The fetch fails and keeps failing. The
+       store carries no mark of the fill, misses again and fetches again
+       without end.
+     - Hang
+     - The fetching pass marks the store as waiting for the fill, and a
+       failed fill marks every store or atomic waiting for it (system-scope
+       atomics excepted), which is then answered with ``StatusBusError``
+       without being performed.
+     - ``store_behind_foreign_read_miss`` (failed fill), the tag pipeline
+       unit testbench
+   * - R43
+     - An eviction sent with the last link credit leaves an admitted store's
+       invalidation waiting for a credit that the L1 returns later, across a
+       window boundary.
+     - Performance
+     - An eviction needs a link credit beyond the invalidations of admitted
+       stores as well as a token.
+     - The back-invalidation unit testbench, ``binv_send``
+   * - R44
+     - Sixteen SMs each have four stores waiting for a throttled SM. Every
+       freed eviction job or read slot, and every SM that becomes admissible,
+       releases all 64 entries, which keep T3 busy with replays.
+     - Performance
+     - A freed read slot, a freed eviction job or a dying job wakes the hold
+       queue only while it holds a waiter for one. An SM that becomes
+       admissible, or a window boundary, wakes it only when a store was
+       refused for such an SM since the last wake. A wake still releases
+       every entry (listed in the known issues).
+     - ``hold_queue_bound``, ``throttled_sm_store_mix``,
+       ``throttled_sm_isolation``
+   * - R45
+     - The removal job of a system-scope atomic is counted but is neither a
+       store job nor an eviction job, so the job table bound would need one
+       more entry.
+     - Minor
+     - A removal job takes an eviction-job slot, as before, and is counted
+       only for the admission of its invalidations.
+     - The back-invalidation unit testbench (``a_index_accounted``)
+   * - R46
+     - A store refused for an SM is released at a window boundary and needs
+       several cycles to reach T3. Newer stores from the ports reach T3 first
+       and take the SM's tokens in every window, so the waiting store is
+       never answered.
+     - Hang (store not answered)
+     - A refusal sets a bit for each SM it needed. While the bit is set, only
+       a ``WaitSm`` replay from the hold queue is admitted for that SM, and
+       the bit clears when such a replay is admitted for it, or when no
+       ``WaitSm`` entry waits. Waiters leave the hold queue in order and
+       ahead of new requests.
+     - The tag pipeline unit testbench, ``throttled_sm_store_credit``
+   * - R47
+     - With the SM no longer skipped, a read of the same line from the SM of a
+       store that is being refused again at T3 is in T2 in the same cycle and
+       is not compared with the store, which is in neither queue.
+     - Data corruption
+     - None needed. The check of the operation replayed in T4 sends the read
+       back behind the store, and it now applies the rule of R39.
+     - ``same_sm_line_order``, the tag pipeline unit testbench
+   * - R48
+     - A store is sent back to wait for a fill, or is refused just before a
+       window boundary, and the wake comes before its entry is written.
+     - Performance
+     - A ``WaitFill`` entry is always written before the fill-done pass of
+       its line reaches T3, because it met the MSHR open. An entry written
+       within four cycles of a wake is written released, and a store refused
+       in the cycle before its SM becomes admissible wakes the queue itself.
+     - ``ingress_replay``, the back-invalidation unit testbench
+   * - R49
+     - ``BUDGET`` is lowered at a window boundary below the invalidations that
+       admitted stores still have to send. They wait for the window after,
+       holding their credits.
+     - Minor
+     - None. Software lowers the budget, and the stores wait one window at
+       most (listed in the known issues).
+     - The back-invalidation unit testbench (budget drop)
+   * - R50
+     - A store refused for want of link credits also asks for the next
+       window's token, so at BUDGET = 1 an eviction can wait one window
+       longer although the token was not the reason.
+     - Minor
+     - None. The refusal does not tell the reason, and the eviction waits for
+       one more window at most.
+     - None
 
 SM L1
 -----

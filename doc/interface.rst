@@ -39,6 +39,7 @@ Invalidation jobs                          ``Cfg.Jobs``            32        16
 Jobs open to evictions                     ``Cfg.EvictJobs``       8         4
 Held responses                             ``Cfg.HeldResps``       40        28
 Held reads                                 ``Cfg.ReadHolds``       16        16
+Issue credits                              ``Cfg.IssueCredits``    24        12
 Link credits per SM after reset            ``Cfg.LinkCredits``     8         8
 AXI data width in bits                     ``Cfg.AxiDataWidth``    256       128
 AXI beats per line                                                 4         8
@@ -218,49 +219,53 @@ a request accepted at least once in every 100 cycles. After a stall of the
 request ports, for example while a response port is held not ready, the count
 starts at the first acceptance on any port.
 
-At most four requests of one SM are taken from its queue and not yet
-performed, queued on a miss or given a held slot, so one SM alone has at most
-four requests taken from its queue in any five cycles. A request that
-cannot be performed yet waits inside the slice. Requests that wait for an
-invalidation job, a held slot or an issue credit have waiting places of their
-own, four for each SM (128 in the large build, 32 in the small one), so every
-such request of an SM finds a place. These are:
+At most four requests of one SM are taken from its queue and not yet performed,
+queued on a miss or given a held slot, so one SM alone has at most four
+requests taken from its queue in any five cycles. A request that cannot be
+performed yet waits inside the slice. Requests that wait have waiting places
+of their own, four for each SM (128 in the large build, 32 in the small one).
+A waiting request counts among the four of its SM, so every waiting request
+finds a place and at most four requests of one SM wait. An SM with waiting
+requests still has requests taken from its queue while fewer than four of its
+requests are taken and not yet performed. Apart from misses that wait for an
+eviction job, which keep later misses from taking the next free one, the
+waiting requests of one SM never hold back the requests of another SM to
+other lines. Requests wait when they are:
 
 * reads of a line with invalidations outstanding while fewer than eight of the
   ``Cfg.ReadHolds`` read slots are free;
 * misses whose victim needs an eviction job while none is free;
-* stores and atomics that need an issue credit while none of the
-  ``Cfg.IssueCredits`` credits is free, or whose invalidations would go to a
-  throttled SM (see Budget);
-* the later requests of the same lines.
+* stores and atomics whose invalidations cannot all be sent in the current
+  window (see Budget), or that need an issue credit while none of the
+  ``Cfg.IssueCredits`` credits is free;
+* stores and atomics that miss on a resident line that another SM shares, or
+  that meet a pending miss of their line on which a read of another SM is
+  queued; the slice fetches the missing sector when no miss of the line is
+  pending, and the store or atomic waits for the fill to end instead of being
+  queued on the miss;
+* the later requests of the same lines, from any SM.
 
-While an SM has such a waiting request, the slice takes no further request
-from its queue, so its port is back-pressured once the queue is full. Ports of
-SMs without one are not held back.
-
-A store or atomic needs an issue credit only when it can be held for
-invalidations: when its line has sharers other than the writer or
-invalidations outstanding, when it misses on a resident line that another SM
-shares, or when it is queued on a miss of its line that is already pending.
-It gives the credit back when it is performed without being held, or when
-its held response is released. A store or atomic that
-needs no credit never waits for credits, jobs or held responses. A waiting
-store or atomic holds no credit and tries again when an SM stops being
-throttled, when a job completes, or when a credit comes back. Two kinds of
-store or atomic can still hold a credit while they wait for a throttled SM:
-those that took it while queued on a miss, and those that took it just before
-the SM became throttled or whose token an eviction job used first.
+A store or atomic needs an issue credit only when it is performed and held for
+invalidations, that is when its line has sharers other than the writer or
+invalidations outstanding. It takes the credit when it is performed and gives
+it back when its held response is released. A store or atomic queued on a miss
+needs no credit, because when it is performed no other SM shares its line. A
+waiting store or atomic holds no credit, invalidation job, held response or
+miss, and tries again when an SM stops being throttled, at a window boundary,
+when a job completes, when a credit comes back while none was free, and when
+the fill that it waits for ends.
 
 While ``LOW_MARK`` is at least 1 and the set of every miss holds a line
 without sharers or invalidations outstanding that is not waiting for a fill,
-requests of other SMs to lines that the throttled SM does not track are
-accepted and served as if no SM were throttled. With one SM's budget
-exhausted for a whole window while every other SM streams hits and misses to
-other lines, the sector responses per cycle of those SMs must stay at or
-above 0.90 of the same run without throttling. The bound also holds when
-several SMs each sent several waiting requests before their first one began
-to wait. A miss whose set holds no such line may wait for the throttled SM's
-window, and the later requests of its SM wait behind it.
+requests of other SMs to lines that a throttled SM does not track are
+accepted and served as if no SM were throttled, whatever the number of
+throttled SMs. With one SM's budget exhausted for a whole window while every
+other SM streams hits and misses to other lines, the sector responses per
+cycle of those SMs must stay at or above 0.90 of the same run without
+throttling. The bound also holds when several SMs each sent several waiting
+requests before their first one began to wait. A miss whose set holds no such
+line may wait for the throttled SM's window, and the later requests of its
+line wait behind it.
 
 Scopes
 ~~~~~~
@@ -489,14 +494,26 @@ The first window and the first victim epoch start in the same cycle, which is
 ``WINDOW`` keeps its value, the window boundaries fall at multiples of
 ``WINDOW`` cycles from that cycle.
 
-An SM is throttled while invalidations are still to be sent to it by the jobs
-of stores and atomics and they are at least as many as its tokens left in the
-window or its link credits. Invalidations of eviction jobs are not counted, so
-one store or atomic can always create or join a job that names the SM and wait
-for its turn among the eviction jobs. The
-invalidations waiting for one SM are chosen round-robin over the job indices,
-so a job waits for at most ``Cfg.Jobs`` - 1 invalidations of other jobs to
-that SM.
+A store or atomic is held on a job only when every SM that it has to
+invalidate can take the invalidation in the current window: the SM's tokens
+left and its link credits must each exceed the invalidations that stores and
+atomics already admitted still have to send to it. Otherwise the SM is
+throttled for it, and the store or atomic waits as described under Requests.
+A system-scope atomic that removes a line with sharers, and an eviction that
+adds sharers to the job of a store, are admitted in the same way.
+
+Invalidations of admitted stores and atomics go first, so each has its token
+in the window in which it was admitted, unless ``BUDGET`` is lowered at the
+window boundary. Evictions use only the tokens and link credits that admitted
+invalidations do not need. While an eviction's invalidation waits for an SM,
+it keeps one token and one link credit of that SM for itself, and stores and
+atomics are admitted for the SM only while more are left. When a store or
+atomic was refused for an SM in a window in which none was admitted for it,
+the evictions leave one token of the next window to stores and atomics, so
+with ``BUDGET`` equal to 1 the two take turns. The invalidations of one class
+(admitted, or of evictions) waiting for one SM are chosen round-robin over the
+job indices, so a job waits for at most ``Cfg.Jobs`` - 1 invalidations of
+other jobs of its class to that SM.
 
 Invalidations never wait for the request or response channels. An invalidation
 held back by credits or tokens delays only the acknowledges, reads and misses
@@ -916,8 +933,10 @@ tests must expect.
        results and reads of the lines concerned. A miss that needs the frame
        of a line with sharers waits for its invalidations. Stores and atomics
        that would send that SM an invalidation wait in the waiting places of
-       their own SMs without an issue credit. Stores and atomics that need no
-       invalidation of that SM, and the other requests of other SMs, go on.
+       their own SMs, holding no issue credit, job or held response, and
+       their SMs' requests to other lines go on. Stores and atomics that need
+       no invalidation of that SM, and the other requests of other SMs, go
+       on.
    * - Response port held not ready
      - Responses to that SM queue up. When its queue is full the slice may
        stop accepting requests on every port. Invalidations, credits and

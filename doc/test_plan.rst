@@ -729,6 +729,55 @@ Tests
        is reported
      - Budget; Invalidations; Requests that meet (credits or budget
        exhausted)
+   * - ``throttled_store_port_reads``
+     - Two runs from reset with a 40-cycle memory, one with ``BUDGET`` 1 and
+       ``WINDOW`` 20,000 and one with the reset budget. SM 0 tracks four
+       lines L0 to L3 and SM 7 tracks X. SM 7 stores to sector 1 of L0 to L3
+       in consecutive cycles, and 100 cycles later reads X and a line Y that
+       no SM holds. In the throttled run each read must be answered within
+       its latency of the unthrottled run plus 97 cycles (the arbitration
+       bound). SM 0 must receive one invalidation in the window and three
+       stores must wait, and every store must be answered after the next
+       boundary with the right data
+     - Requests (waiting places); Requests that meet (credits or budget
+       exhausted)
+   * - ``throttled_store_four_waiting``
+     - As ``throttled_store_port_reads``, with SM 7 adding one waiting store
+       to a line of SM 0 per step, each followed by reads of X and of an
+       absent line, while other SMs stream hits and misses. While fewer than
+       four of SM 7's requests wait, its reads must be answered within the
+       largest unthrottled read latency plus 97 cycles. Once four wait, at
+       most three more of its requests may be accepted (the fourth store and
+       its port queue of two) and none answered before the boundary. The
+       streaming SMs must keep at least 0.90 of their unthrottled rate and at
+       most 1/0.90 of their latency
+     - Requests (waiting places); Requests that meet (credits or budget
+       exhausted)
+   * - ``throttled_several_sms``
+     - SMs 0 to 2 are throttled at once (``BUDGET`` 1), and every other SM
+       but the last stores six times to lines that they track. The last SM
+       then stores to a line that only a non-throttled SM tracks. Its store
+       must be answered within its unthrottled latency plus 97 cycles, and at
+       least ``Cfg.IssueCredits`` of the other stores must have left their
+       port queues, so that the late store is not held by credits
+     - Requests; Budget
+   * - ``throttled_store_eviction_turns``
+     - ``BUDGET`` 1 with a stream of misses that must evict lines that SM 0
+       tracks, and stores of other SMs to SM 0's lines, over 11 windows.
+       Every request must be answered, and each class must have an answer in
+       every three consecutive windows (one turn each and one window for an
+       answer that crosses a boundary)
+     - Budget (turns of stores and evictions)
+   * - ``store_behind_foreign_read_miss``
+     - SM 1 reads sector 0 of an absent line M with memory held, then SM 2
+       stores to the same sector. The read must return the old data, the
+       store must be performed after it, and SM 1's copy must be invalidated
+       before SM 2's acknowledge, each within 200 cycles of the fill's last
+       beat. Again with the read's fill failing: both get
+       ``StatusBusError``, or the store is performed later with a correct
+       result after a second read, and the memory image must agree with the
+       statuses
+     - Requests (waiting for a fill); Ordering; AXI errors
    * - ``hunt_hot_set``
      - Every kind and scope from every SM on ``Cfg.Ways`` plus 1 lines of
        one set and one atomic line, with 25% system scope, L1s of 8 sectors,

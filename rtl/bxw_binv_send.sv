@@ -70,6 +70,9 @@ module bxw_binv_send
   logic [      NumSm-1:0] admit2_q;
   logic [      NumSm-1:0] admit_last_q;
   logic [      NumSm-1:0] refused_q;
+  logic [      NumSm-1:0] wake_pending_q;
+  logic [      NumSm-1:0] wake_pending;
+  logic                   unblock;
   logic [    SmIdWidth:0] sent_count_q;
 
   // An invalidation chosen in one cycle is on the port in the next, so the windows of the
@@ -178,7 +181,8 @@ module bxw_binv_send
     logic        [  CreditWidth-1:0] credit_next;
     logic        [   CountWidth-1:0] count_next;
     logic                            evict_next;
-    logic                            credit_left;
+    logic        [              3:1] tokens_free;
+    logic        [              3:1] links_free;
     logic                            want_next;
     logic                            lock_next;
     logic                            admit_next;
@@ -223,15 +227,16 @@ module bxw_binv_send
     assign grant = counted_any ? counted_grant : evict_grant;
     assign grant_index = counted_any ? counted_index : evict_index;
 
-    // An eviction takes only a token that no counted invalidation needs, and only under lock.
-    // The table is empty in the first cycle out of reset, so the sends take token_q, whose reset
-    // value is never used, and BUDGET stays off their path.
+    // An eviction goes only under lock, with a token and a link credit that no counted
+    // invalidation needs. It waits for an empty table of counted ones, so the registered command
+    // is all that it has to leave room for. The table is empty in the first cycle out of reset,
+    // so the sends take token_q, whose reset value is never used, and BUDGET stays off their path.
     assign token = started_q ? token_q : budget_i;
     assign token_base = SpareWidth'(token_q) - SpareWidth'(count_q);
     assign send_counted = counted_any && credit_q != '0 && token_q != '0;
-    assign send_evict = !counted_any && evict_any && lock_q && credit_q != '0 && at_least(
-        token_base, 1, 2'(queued_i[sm])
-    );
+    assign send_evict = !counted_any && evict_any && lock_q &&
+        at_least(SpareWidth'(token_q), 1, 2'(queued_i[sm])) &&
+        at_least(SpareWidth'(credit_q), 1, 2'(queued_i[sm]));
     assign send[sm] = send_counted || send_evict;
     assign sent_o[sm] = send[sm] ? grant : '0;
     assign low[sm] = token < low_mark_i;
@@ -269,7 +274,6 @@ module bxw_binv_send
     assign token_offset = 2'(queued_i[sm]) + 2'(send_evict);
     assign refill_offset = 2'(queued_i[sm]) + 2'(!send_counted);
     assign evict_next = (send_evict ? evict_many : evict_any) || queued_evict_i[sm];
-    assign credit_left = 32'(credit_q) + 32'(inv_credit_i[sm]) >= (send[sm] ? 32'd2 : 32'd1);
 
     // A refused store asks for one token of the next windows. At a boundary the request
     // stays only when stores were refused and none was admitted in the window that ended.
@@ -281,25 +285,19 @@ module bxw_binv_send
       end
     end
 
-    assign lock_next = evict_next && credit_left && (refill ? at_least(
-        refill_base, want_next ? 1 : 0, refill_offset
-    ) : at_least(
-        token_base, want_next ? 2 : 1, token_offset
-    ));
-    assign admit_next = !lock_next && (refill ? at_least(
-        refill_base, 0, refill_offset
-    ) : at_least(
-        token_base, 1, token_offset
-    )) && at_least(
-        credit_base, 1, token_offset
-    );
-    assign admit2_next = !lock_next && (refill ? at_least(
-        refill_base, 1, refill_offset
-    ) : at_least(
-        token_base, 2, token_offset
-    )) && at_least(
-        credit_base, 2, token_offset
-    );
+    // next tokens and link credits, less the counted invalidations, against one to three
+    for (genvar need = 1; need <= 3; need++) begin : gen_free
+      assign tokens_free[need] = refill ? at_least(refill_base, need - 1, refill_offset) :
+          at_least(token_base, need, token_offset);
+      assign links_free[need] = at_least(credit_base, need, token_offset);
+    end
+
+    // The lock keeps one token and one link credit for the eviction, and stores take only those
+    // beyond it. Both flags are taken for the locked and the open case and the lock selects.
+    assign lock_next = evict_next && links_free[1] && (want_next ? tokens_free[2] : tokens_free[1]);
+    assign admit_next = lock_next ? tokens_free[2] && links_free[2] : tokens_free[1] && links_free[1];
+    assign admit2_next = lock_next ? tokens_free[3] && links_free[3] :
+        tokens_free[2] && links_free[2];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -385,18 +383,17 @@ module bxw_binv_send
       end
     end
 
-    // cycles in a row in which an eviction has its lock and tokens but waits
-    logic evict_ready;
-    int unsigned evict_wait_q;
+    // an eviction under lock that waits, and whether it waited in the last cycle of this window
+    logic evict_wait;
+    logic evict_waited_q;
 
-    assign evict_ready = evict_any && credit_q != '0 &&
-        32'(token) >= 32'(count_q) + 32'd1 + 32'(want_q);
+    assign evict_wait = lock_q && evict_any && !send_evict;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        evict_wait_q <= 0;
+        evict_waited_q <= 1'b0;
       end else begin
-        evict_wait_q <= (evict_ready && !send_evict) ? evict_wait_q + 1 : 0;
+        evict_waited_q <= evict_wait && !boundary;
       end
     end
 
@@ -460,36 +457,58 @@ module bxw_binv_send
 
     a_flags_present :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        started_q |-> lock_q == (evict_any && credit_q != '0 &&
+        started_q |-> lock_q == (evict_any && 32'(credit_q) >= 32'(count_q) + 32'd1 &&
                                  32'(token) >= 32'(count_q) + 32'd1 + 32'(want_q)) &&
-        admit_q[sm] == (!lock_q && 32'(token) >= 32'(count_q) + 32'd1 &&
-                        32'(credit_q) >= 32'(count_q) + 32'd1))
-    else $error("bxw_binv_send: sm %0d lock or admit flag disagrees with its state", sm);
+        admit_q[sm] == (32'(token) >= 32'(count_q) + 32'd1 + 32'(lock_q) &&
+                        32'(credit_q) >= 32'(count_q) + 32'd1 + 32'(lock_q)) &&
+        admit2_q[sm] == (32'(token) >= 32'(count_q) + 32'd2 + 32'(lock_q) &&
+                         32'(credit_q) >= 32'(count_q) + 32'd2 + 32'(lock_q)))
+    else $error("bxw_binv_send: sm %0d lock or admit flags disagree with its state", sm);
 
     a_evict_send_rule :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        send_evict |-> lock_q && !counted_any && credit_q != '0 && 32'(token) >= 32'(claimed) + 32'd1)
+        send_evict |-> lock_q && !counted_any && 32'(token) >= 32'(claimed) + 32'd1 &&
+        32'(credit_q) >= 32'(claimed) + 32'd1)
     else $error("bxw_binv_send: sm %0d sent an eviction invalidation outside its lock", sm);
 
-    // a counted invalidation with a link credit is on the port in the next cycle
+    // Admissions and eviction sends leave a link credit for every counted invalidation, and no
+    // change of the budget touches link credits, so this cover has no exception.
+    a_links_covered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit_q) >= 32'(claimed))
+    else
+      $error(
+          "bxw_binv_send: sm %0d has %0d link credits for %0d counted invalidations",
+          sm,
+          $sampled(
+              credit_q
+          ),
+          $sampled(
+              claimed
+          )
+      );
+
+    // a counted invalidation is on the port in the next cycle
     logic counted_due_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         counted_due_q <= 1'b0;
       end else begin
-        counted_due_q <= counted_any && credit_q != '0 && !excused;
+        counted_due_q <= counted_any && !excused;
       end
     end
 
     a_counted_progress :
     assert property (@(posedge clk_i) disable iff (!rst_ni) counted_due_q |-> inv_valid_o[sm])
-    else $error("bxw_binv_send: sm %0d kept a counted invalidation with a link credit", sm);
+    else $error("bxw_binv_send: sm %0d kept a counted invalidation", sm);
 
+    // An eviction under lock waits behind counted invalidations as they go out, which the
+    // tokens of a window bound, and only in the first cycle of such a wait behind the registered
+    // command instead.
     a_evict_progress :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        evict_ready && !send_evict |-> evict_wait_q < Jobs)
-    else $error("bxw_binv_send: sm %0d kept an eviction invalidation that its tokens allow", sm);
+        evict_wait |-> send_counted || queued_i[sm] && !evict_waited_q)
+    else $error("bxw_binv_send: sm %0d kept an eviction invalidation that its lock allows", sm);
 
     a_grant_pending :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_o[sm] & ~pending_i[sm]) == '0)
@@ -506,21 +525,29 @@ module bxw_binv_send
     end
   end
 
-  // A store refused only for the command in T4 can find its sm admitted again without an edge
-  // of the flag, so a refusal followed by an admitting flag, and every refill, also wake stores.
+  // Waiting stores are woken only for sms that refused a store since the last wake: when the
+  // flag of such an sm rises, and at a refill. A store refused only for the command in T4, or
+  // while its flag was up, can find its sm admitted again without an edge, so a refusal followed
+  // by an admitting flag wakes them too. A refusal in the cycle of a wake stays for the next one.
+  assign wake_pending = wake_pending_q | refused_i;
+  assign unblock = (admit_q & ~admit_last_q & wake_pending) != '0 ||
+      (boundary_q && wake_pending != '0) || (refused_q & admit_q) != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      admit_last_q <= '0;
-      refused_q    <= '0;
+      admit_last_q   <= '0;
+      refused_q      <= '0;
+      wake_pending_q <= '0;
     end else begin
-      admit_last_q <= admit_q;
-      refused_q    <= refused_i;
+      admit_last_q   <= admit_q;
+      refused_q      <= refused_i;
+      wake_pending_q <= unblock ? refused_i : wake_pending;
     end
   end
 
   assign admit_o = admit_q;
   assign admit2_o = admit2_q;
-  assign unblock_o = (admit_q & ~admit_last_q) != '0 || (refused_q & admit_q) != '0 || boundary_q;
+  assign unblock_o = unblock;
   assign token_low_o = low != '0;
   assign sent_count_o = sent_count_q;
 

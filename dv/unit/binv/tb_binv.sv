@@ -196,6 +196,9 @@ module tb_binv;
   logic [        NumSm-1:0] admit_seen;
   logic [        NumSm-1:0] admit2_seen;
   logic [        NumSm-1:0] named_last;
+  logic [        NumSm-1:0] refused_last;
+  logic [        NumSm-1:0] asked_since_wake;
+  logic [        NumSm-1:0] owed_wake;
   bit                       boundary_seen;
   bit                       flags_known;
 
@@ -306,6 +309,13 @@ module tb_binv;
   int    cov_counted_sent;
   int    cov_excused;
   int    cov_victim_counted;
+  int    cov_admit_under_lock;
+  int    cov_evict_admit_first;
+  int    cov_evict_admit_second;
+  int    cov_boundary_admit;
+  int    cov_wake_filtered;
+  int    cov_boundary_quiet;
+  int    cov_beside_eviction;
   int    cov_out_of_credits;
   int    cov_jobdone_full;
   int    cov_read_hold_refused;
@@ -504,11 +514,11 @@ module tb_binv;
           else evicting = 1'b1;
         end
       end
-      lock = evicting && links >= 1 && tokens - counted >= 1 + int'(want[s]);
+      lock = evicting && links - counted >= 1 && tokens - counted >= 1 + int'(want[s]);
       if (lock) cov_lock++;
       if (want[s]) cov_want++;
       if (flags_known) begin
-        if (admit_seen[s] != (!lock && tokens - counted >= 1 && links - counted >= 1))
+        if (admit_seen[s] != (tokens - counted >= 1 + int'(lock) && links - counted >= 1 + int'(lock)))
           fail($sformatf(
                "sm %0d admit flag %0d with %0d tokens, %0d link credits, %0d counted, lock %0d",
                s,
@@ -518,7 +528,7 @@ module tb_binv;
                counted,
                lock
                ));
-        if (admit2_seen[s] != (!lock && tokens - counted >= 2 && links - counted >= 2))
+        if (admit2_seen[s] != (tokens - counted >= 2 + int'(lock) && links - counted >= 2 + int'(lock)))
           fail($sformatf(
                "sm %0d second admit flag %0d with %0d tokens, %0d link credits, %0d counted, lock %0d",
                s,
@@ -530,7 +540,14 @@ module tb_binv;
                ));
       end
       send_counted[s] = counted > 0 && tokens >= 1 && links >= 1;
-      send_evict[s] = counted == 0 && evicting && lock && tokens - queued >= 1 && links >= 1;
+      send_evict[s] = counted == 0 && evicting && lock && tokens - queued >= 1 && links - queued >= 1;
+      admitted_now = job_valid && job_cmd.counted && job_cmd.sms[s];
+      if (lock && admitted_now) cov_admit_under_lock++;
+      if (send_evict[s] && admitted_now) begin
+        if (queued == 0) cov_evict_admit_first++;
+        else cov_evict_admit_second++;
+      end
+      if (choice_end && admitted_now && counted + queued > 0) cov_boundary_admit++;
 
       // counted invalidations never outnumber the tokens, unless a lower budget opened the
       // window and the shortfall has lasted since
@@ -544,9 +561,13 @@ module tb_binv;
       end
       excused[s]   = excuse && tokens < counted + queued;
 
+      // link credits cover the counted invalidations without exception
+      if (links < counted + queued)
+        fail($sformatf(
+             "sm %0d has %0d link credits for %0d counted invalidations", s, links, counted + queued));
+
       // the turn of the stores
       refused_now  = refused[s];
-      admitted_now = job_valid && job_cmd.counted && job_cmd.sms[s];
       if (choice_end) begin
         want[s] = (refused_window[s] || refused_now) && !(admitted_window[s] || admitted_now);
         refused_window[s] = 1'b0;
@@ -912,17 +933,6 @@ module tb_binv;
       end
     end
 
-    // wakes of stores: an admit flag that rises, a refusal of an sm that the flag admits now,
-    // and the first cycle of a choice window
-    begin
-      bit expected;
-      expected = (sm_admit & ~admit_seen) != '0 || (refused & sm_admit) != '0 || boundary_seen;
-      if (sm_unblock != expected)
-        fail($sformatf("sm unblock %0d, expected %0d", sm_unblock, expected));
-      if (sm_unblock) cov_unblocked++;
-      if (sm_unblock && (sm_admit & ~admit_seen) == '0 && !boundary_seen) cov_refused_wake++;
-    end
-
     // slots that should be on their way out
     for (int h = 0; h < Slots; h++) begin
       if (slot_used[h] && slot_arrived[h] && !slot_out[h] && serial_freed.exists(
@@ -1131,6 +1141,7 @@ module tb_binv;
     int candidates[$];
 
     named_last = (job_valid && job_cmd.counted) ? job_cmd.sms[NumSm-1:0] : '0;
+    refused_last = refused;
     job_valid = 1'b0;
     job_cmd = '0;
     refused = '0;
@@ -1292,6 +1303,31 @@ module tb_binv;
       fail($sformatf("class of victim job %0d", victim_status_index));
     if (victim_counted) cov_victim_counted++;
 
+    // Wakes of stores go only to sms that refused a store since the last wake, this cycle's
+    // refusal included: when the flag of such an sm rises, and in the first cycle of a choice
+    // window. A refusal in the last cycle of an sm that the flag admits now also wakes them.
+    begin
+      logic [NumSm-1:0] asked;
+      logic [NumSm-1:0] rising;
+      bit expected;
+      asked = asked_since_wake | refused;
+      rising = sm_admit & ~admit_seen;
+      expected = (rising & asked) != '0 || (boundary_seen && asked != '0) ||
+          (refused_last & sm_admit) != '0;
+      if (sm_unblock != expected)
+        fail($sformatf("sm unblock %0d, expected %0d", sm_unblock, expected));
+      if (sm_unblock) cov_unblocked++;
+      if (sm_unblock && (rising & asked) == '0 && !(boundary_seen && asked != '0)) cov_refused_wake++;
+      if (rising != '0 && (rising & asked) == '0) cov_wake_filtered++;
+      if (boundary_seen && asked == '0) cov_boundary_quiet++;
+      asked_since_wake = sm_unblock ? refused : asked;
+
+      // a store refused for an sm must be woken by the time the sm admits again
+      if ((owed_wake & sm_admit) != '0 && !sm_unblock)
+        fail($sformatf("sms %0h admit with a refused store still unwoken", owed_wake & sm_admit));
+      owed_wake = sm_unblock ? '0 : owed_wake | refused;
+    end
+
     admit_seen = sm_admit;
     admit2_seen = sm_admit2;
 
@@ -1344,6 +1380,9 @@ module tb_binv;
     admit_seen = '0;
     admit2_seen = '0;
     named_last = '0;
+    refused_last = '0;
+    asked_since_wake = '0;
+    owed_wake = '0;
     boundary_seen = 1'b0;
     flags_known = 1'b0;
     for (int s = 0; s < NumSm; s++) begin
@@ -1994,6 +2033,65 @@ module tb_binv;
     window = 16'd256;
   endtask
 
+  // At a large budget an eviction invalidation and a store for the same sm share a cycle: the
+  // lock keeps its token, and the store is admitted beside it, by the first flag or, after a
+  // store in the cycle before, by the second.
+  task automatic directed_store_beside_eviction();
+    for (int variant = 0; variant < 2; variant++) begin
+      int a;
+      int j;
+      int k;
+      int waited;
+      a = $urandom_range(NumSm - 1);
+      waited = 0;
+      while (sm_owed(a) && waited < 200) begin
+        step();
+        waited++;
+      end
+      k = pick_free_line();
+      plan = '{
+          valid: 1'b1,
+          once: 1'b0,
+          create: 1'b1,
+          store: 1'b0,
+          line: lines[k],
+          sms: NumSm'(1) << a,
+          hold: 1'b0,
+          hold_read: 1'b0,
+          job: 0
+      };
+      step_issued("eviction beside a store");
+      j = int'(job_cmd.index);
+      for (int offset = 1; offset <= 2; offset++) begin
+        if (offset == 2 || variant == 1) begin
+          k = pick_free_line();
+          plan = '{
+              valid: 1'b1,
+              once: 1'b1,
+              create: 1'b1,
+              store: 1'b1,
+              line: lines[k],
+              sms: NumSm'(1) << a,
+              hold: 1'b1,
+              hold_read: 1'b0,
+              job: 0
+          };
+          step_issued($sformatf("store %0d cycles after an eviction of its sm", offset));
+        end else begin
+          step();
+        end
+      end
+      if (!(job_live_valid[j] && job_send[j][a] && !job_fresh[j][a]))
+        fail($sformatf("beside eviction: job %0d not waiting in the table for sm %0d", j, a));
+      step();
+      if (!(inv_valid[a] && int'(inv[a].job) == j))
+        fail($sformatf(
+             "beside eviction: job %0d not sent to sm %0d in the cycle of the store", j, a));
+      else cov_beside_eviction++;
+      settle(40);
+    end
+  endtask
+
   // two invalidations for one sm with BUDGET 1, the first chosen in each of the
   // last eight cycles of a window in turn, and the windows counted at the port
   // from the first cycle out of reset
@@ -2212,6 +2310,8 @@ module tb_binv;
     drain("stores and evictions at budget one");
     directed_alternation(2, 32);
     drain("stores and evictions at budget two");
+    directed_store_beside_eviction();
+    drain("stores beside evictions");
     directed_window_sweep();
     drain("the window sweep");
     directed_jobdone_full();
@@ -2238,7 +2338,9 @@ module tb_binv;
         cov_lookup_new_job == 0 || cov_status_new_job == 0 || cov_unblocked == 0 ||
         cov_refused == 0 || cov_refused_second == 0 || cov_refused_wake == 0 || cov_admit_second == 0 ||
         cov_lock == 0 || cov_want == 0 || cov_evict_sent == 0 || cov_counted_sent == 0 ||
-        cov_excused == 0 || cov_victim_counted == 0)
+        cov_excused == 0 || cov_victim_counted == 0 || cov_admit_under_lock == 0 ||
+        cov_evict_admit_first == 0 || cov_evict_admit_second == 0 || cov_boundary_admit == 0 ||
+        cov_wake_filtered == 0 || cov_boundary_quiet == 0 || cov_beside_eviction != 2)
       fail("a corner case was not reached");
 
     $display(
@@ -2267,6 +2369,12 @@ module tb_binv;
     $display(
         "tb_binv: lock %0d want %0d counted sent %0d eviction sent %0d excused %0d victim counted %0d",
         cov_lock, cov_want, cov_counted_sent, cov_evict_sent, cov_excused, cov_victim_counted);
+    $display(
+        "tb_binv: admitted under lock %0d beside an eviction send by flag one %0d flag two %0d at a boundary %0d",
+        cov_admit_under_lock, cov_evict_admit_first, cov_evict_admit_second, cov_boundary_admit);
+    $display(
+        "tb_binv: rises without a wake %0d quiet boundaries %0d directed beside an eviction %0d",
+        cov_wake_filtered, cov_boundary_quiet, cov_beside_eviction);
     $display("tb_binv: waiter served %0d low on evictions alone %0d", cov_waiter_served,
              cov_low_evictions);
     $display("tb_binv: victim lookup hits %0d near misses %0d errors %0d", cov_victim_hit,

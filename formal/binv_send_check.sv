@@ -212,7 +212,8 @@ module binv_send_check
     logic send_evict;
     logic shortfall;
     logic exempt;
-    logic [CountWidth-1:0] evict_wait_q;
+    logic evict_wait;
+    logic evict_waited_q;
 
     // invalidations in the l1 buffer, counted at the port
     assign held = held_q + CreditWidth'(inv_valid[sm]);
@@ -286,18 +287,20 @@ module binv_send_check
       end
     end
 
-    assign lock = evicting && links >= 1 && tokens - counted >= 1 + int'(want_q);
+    // the lock keeps a token and a link credit for an eviction, and stores get those beyond it
+    assign lock = evicting && links - counted >= 1 && tokens - counted >= 1 + int'(want_q);
     assign send_counted = counted > 0 && tokens >= 1 && links >= 1;
-    assign send_evict = counted == 0 && evicting && lock && tokens - claimed >= 1 && links >= 1;
+    assign send_evict = counted == 0 && evicting && lock && tokens - claimed >= 1 &&
+        links - claimed >= 1;
 
     // the flags of this cycle, from its state
     a_flags :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        first || admit[sm] == (!lock && tokens - counted >= 1 && links - counted >= 1) &&
-        admit2[sm] == (!lock && tokens - counted >= 2 && links - counted >= 2));
+        first || admit[sm] == (tokens - counted >= 1 + int'(lock) && links - counted >= 1 + int'(lock)) &&
+        admit2[sm] == (tokens - counted >= 2 + int'(lock) && links - counted >= 2 + int'(lock)));
 
     // counted invalidations first, with a token and a link credit; an eviction only under lock,
-    // with a token that no counted invalidation needs
+    // with a token and a link credit that no counted invalidation needs
     a_send_rule :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (sent[sm] & counted_i) == (send_counted ? sent[sm] : '0) &&
@@ -305,8 +308,11 @@ module binv_send_check
         (sent[sm] != '0) == (send_counted || send_evict));
 
     // Counted invalidations never outnumber the tokens, except from the first cycle of a
-    // window with a lower budget for as long as the shortfall lasts. So a counted invalidation
-    // with a link credit is sent at once.
+    // window with a lower budget for as long as the shortfall lasts. An sm admitted by the first
+    // flag with no registered command, or by the second with one, in the cycle of an eviction
+    // send still has a token for each, because the lock kept one more for the eviction, and a
+    // refill gives at least the tokens that were left unless BUDGET is lowered. Link credits
+    // cover them without exception, so a counted invalidation is sent at once.
     assign shortfall = tokens < claimed;
     assign exempt = drop || exempt_q[sm];
 
@@ -321,21 +327,28 @@ module binv_send_check
     a_token_cover :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !shortfall || exempt);
 
+    a_link_cover :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) links >= claimed);
+
     a_counted_sent :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(counted > 0 && links >= 1 && !exempt) || (sent[sm] & counted_i) != '0);
+        !(counted > 0 && !exempt) || (sent[sm] & counted_i) != '0);
 
-    // an eviction whose lock and tokens hold waits only for the counted invalidations ahead of it
+    // An eviction under lock waits only while counted invalidations go out, one token each,
+    // and in the first cycle of a wait in a window it may wait for the registered command.
+    assign evict_wait = lock && evicting && !send_evict;
+
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        evict_wait_q <= '0;
+        evict_waited_q <= 1'b0;
       end else begin
-        evict_wait_q <= (lock && !send_evict) ? evict_wait_q + 1'b1 : '0;
+        evict_waited_q <= evict_wait && !choice_end;
       end
     end
 
-    a_evict_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(evict_wait_q) < Jobs);
+    a_evict_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !evict_wait || send_counted || queued_i[sm] && !evict_waited_q);
 
     // the invalidation names a job that had its send bit, with that job's line
     always_comb begin
@@ -365,26 +378,49 @@ module binv_send_check
         !inv_valid[sm] || inv[sm].job == JobIdWidth'(grant_index_q) && inv[sm].line == grant_line_q);
   end
 
-  // a store refused for the command in T4, or by a lock, is woken when its sm admits again,
-  // and every refill wakes the waiting stores
+  // Stores are woken for an sm that refused one since the last wake, when its flag rises, at a
+  // refill, and after a refusal while its flag is up. A refusal in the cycle of a wake counts
+  // for the next one.
   logic [NumSm-1:0] refused_q;
   logic [NumSm-1:0] admit_before_q;
+  logic [NumSm-1:0] asked_q;
+  logic [NumSm-1:0] asked;
   logic choice_end_q;
+
+  assign asked = asked_q | refused_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       refused_q      <= '0;
       admit_before_q <= '0;
+      asked_q        <= '0;
       choice_end_q   <= 1'b0;
     end else begin
       refused_q      <= refused_i;
       admit_before_q <= admit;
+      asked_q        <= unblock ? refused_i : asked;
       choice_end_q   <= choice_end;
     end
   end
 
   a_unblock :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      unblock == ((admit & ~admit_before_q) != '0 || (refused_q & admit) != '0 || choice_end_q));
+      unblock == ((admit & ~admit_before_q & asked) != '0 || (choice_end_q && asked != '0) ||
+                  (refused_q & admit) != '0));
+
+  // A refused store waits in the hold queue from its refusal, and any wake from then on
+  // releases it. No sm admits while a store refused for it has had no wake since.
+  logic [NumSm-1:0] owed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= unblock ? '0 : owed_q | refused_i;
+    end
+  end
+
+  a_wake_after_refusal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (owed_q & admit) == '0 || unblock);
 
 endmodule

@@ -1079,12 +1079,22 @@ simulation.
      - abc pdr, unbounded
      - No SM holds more invalidations than ``Cfg.LinkCredits``. No SM
        receives more than ``BUDGET`` invalidations in one window, with each
-       window taking the settings of two cycles before it opens. An SM with a
-       job pending, a credit and a token of the window of the next cycle has
-       an invalidation on its port in the next cycle. An invalidation names a
-       job that had its send bit, with that job's line.
-     - ``a_credit_bound``, ``a_window_budget``, ``a_progress``,
-       ``a_grant_pending``
+       window taking the settings of two cycles before it opens. With the
+       commands admitted as T3 admits them (the first flag, or the second
+       for an SM named by the previous counted command), the tokens and the
+       link credits left cover the counted invalidations still to send and
+       the registered command, except after a lower ``BUDGET``. The lock and
+       admission flags follow an independent model of the equations, and
+       the choice of the send follows the class rule. A counted invalidation
+       with a token and a link credit is sent in the next cycle, and an
+       eviction under its lock waits only behind counted sends. No SM is
+       admissible while a store refused for it has had no wake, and the wake
+       follows the filtered rule. An invalidation names a job that had its
+       send bit, with that job's line.
+     - ``a_credit_bound``, ``a_window_budget``, ``a_flags``,
+       ``a_send_rule``, ``a_token_cover``, ``a_link_cover``,
+       ``a_counted_sent``, ``a_evict_wait``, ``a_unblock``,
+       ``a_wake_after_refusal``, ``a_sent_pending``, ``a_inv_matches_grant``
    * - ``binv_jobs``
      - ``bxw_binv``
      - abc pdr, unbounded
@@ -1111,13 +1121,19 @@ simulation.
    * - ``ingress_replay``
      - ``bxw_ingress_replay``
      - abc pdr, unbounded
-     - Entries leave in push order with the line and tag they came with, and
-       the count is the number pushed and not popped, so the queue loses and
-       duplicates nothing and keeps same-line order. The head is offered
-       exactly when it was pushed in the cycle of an unblock or within four
-       cycles after one, or has seen an unblock since.
-     - ``pop_in_push_order``, ``count_matches_valid``,
-       ``head_release_rule``
+     - In the configuration of the hold queue, entries leave in push order
+       with the line and tag they came with, and the count is the number
+       pushed and not popped, so the queue loses and duplicates nothing and
+       keeps same-line order. The head is offered exactly when the release
+       rule of a reference queue says so: a wake, a push within four cycles
+       of one, an order wait written released, the end of a fill that a
+       ``WaitFill`` entry waits for, and the order wake. The order compare
+       and the routing compare match exactly the older entries that order
+       the operation (only those of its own SM for ``WaitSm``,
+       ``WaitCredit``, ``WaitFill`` and ``WaitOrder`` entries), and the class
+       flags match the entries.
+     - ``a_pop_order``, ``a_count``, ``a_head_released``, ``a_order_match``,
+       ``a_push_match``, ``a_class_flags``
    * - ``mshr_targets``
      - ``bxw_mshr_targets``
      - abc bmc3, bounded, 15 cycles from reset
@@ -1146,15 +1162,11 @@ sby stops while it writes the trace of the counterexample. The target fails
 either way, and the trace can be had from the same harness with the smtbmc
 engine in bmc mode.
 
-The proof ``ingress_replay`` checks the queue with the release rule of the
-hold queue's pulses for every entry. The shared queue releases ``WaitPool``
-entries by count (``CountPoolWakes``), which the proof does not cover.
-Simulation checks it with ``pool_wakes_within_releases``, ``head_release_rule``
-for the other entries, and the replay passes of ``review_r9_dirty_stream``.
-The hold queue adds one rule (``ReleaseOrderWaits``: an entry that waits for
-order alone is written released when nothing ahead of it waits), which the
-proof does not cover. Simulation checks it with ``head_release_rule`` and
-``order_wait_not_first``.
+The proof ``ingress_replay`` checks the queue as the hold queue uses it. The
+shared queue releases ``WaitPool`` entries by count (``CountPoolWakes``),
+which the proof does not cover. Simulation checks it with
+``pool_wakes_within_releases``, ``head_release_rule`` for the other entries,
+and the replay passes of ``review_r9_dirty_stream``.
 
 The proof ``binv_jobs`` depends on one latency of ``bxw_binv``. A freed job
 index returns to the offer five cycles after its free, which is the

@@ -8,7 +8,8 @@ MODEL_RUMUR_FLAGS ?= --deadlock-detection off --set-capacity 1000000000
 
 # run name, source, edits to the source's constants
 MODEL_RUNS := protocol-tracking protocol-victim protocol-frames protocol-frames-victim pipeline \
-              pipeline-stuck pipeline-targets pipeline-replays
+              pipeline-stuck pipeline-targets pipeline-replays pipeline-partial pipeline-ways \
+              pipeline-evictions
 
 protocol-tracking_SOURCE := protocol.m
 protocol-tracking_EDIT := -e ''
@@ -25,36 +26,70 @@ protocol-frames-victim_EDIT := -e 's/^  FRAMES : 1;/  FRAMES : 2;/' \
                                -e 's/^  ATOMICS : true;/  ATOMICS : false;/' \
                                -e 's/^  REQUESTS : 4;/  REQUESTS : 3;/'
 
-# these covers need a second issue credit or a third target
-pipeline_SOURCE := pipeline.m
-pipeline_EDIT := -e '/cover .*"store merged into a live job"/d' \
-                 -e '/cover .*"store job created beside a quarantined index"/d' \
-                 -e '/cover .*"read target held"/d' \
-                 -e '/cover .*"store target merged into a live job"/d'
+# covers that only the runs named after them reach
+pipeline_CREDIT_COVERS := -e '/cover .*"store merged into a live job"/d'
+pipeline_PARTIAL_COVERS := -e '/cover .*"store meets the miss of a resident line that another SM shares"/d' \
+                           -e '/cover .*"store misses a resident line that another SM shares"/d' \
+                           -e '/cover .*"store allocates on a resident line"/d'
+pipeline_WAYS_COVERS := -e '/cover .*"store refused for the command in T4 alone"/d' \
+                        -e '/cover .*"store admitted for an SM named by the command in T4"/d'
+pipeline_EVICTION_COVERS := -e '/cover .*"store refused during an eviction.s turn"/d'
 
-# the blocked SM stays blocked, so only the progress of the other requests is checked
+pipeline_SOURCE := pipeline.m
+pipeline_EDIT := $(pipeline_CREDIT_COVERS) $(pipeline_PARTIAL_COVERS) $(pipeline_WAYS_COVERS) \
+                 $(pipeline_EVICTION_COVERS)
+
+# one SM's tokens stop being refilled, so only the progress of the other requests is checked
 pipeline-stuck_SOURCE := pipeline.m
 pipeline-stuck_EDIT := $(pipeline_EDIT) \
                        -e 's/^  STUCK : false;/  STUCK : true;/' \
-                       -e '/^liveness "every request answered/,/end));/d'
-
-# SMs are blocked only in the first two runs, to keep the larger ones within the time limit
-pipeline_NO_BLOCKS := -e 's/^  BLOCKS : 1;/  BLOCKS : 0;/' \
-                      -e '/cover .*"store waits for a blocked SM"/d' \
-                      -e '/cover .*naming an SM blocked in this cycle/d' \
-                      -e '/"store target creates a job naming a blocked SM"/d'
+                       -e '/^-- checked from every state/,/end));/d'
 
 pipeline-targets_SOURCE := pipeline.m
 pipeline-targets_EDIT := -e 's/^  ISSUE_CREDITS : 1;/  ISSUE_CREDITS : 2;/' \
                          -e 's/^  TARGETS : 2;/  TARGETS : 3;/' \
-                         -e '/cover .*"store target waits for a credit"/d' \
-                         $(pipeline_NO_BLOCKS)
+                         $(pipeline_PARTIAL_COVERS) $(pipeline_WAYS_COVERS) $(pipeline_EVICTION_COVERS)
 
 # a third replay entry lets three requests be in flight at once
 pipeline-replays_SOURCE := pipeline.m
 pipeline-replays_EDIT := $(pipeline_EDIT) \
-                         -e 's/^  REPLAYS : 2;/  REPLAYS : 3;/' \
-                         $(pipeline_NO_BLOCKS)
+                         -e 's/^  REPLAYS : 2;/  REPLAYS : 3;/'
+
+# the next three runs start with tracked lines and issue three requests in all
+pipeline_THREE := -e 's/^  TOTAL_REQUESTS : SMS \* REQUESTS;/  TOTAL_REQUESTS : 3;/'
+
+# line 0 lacks the store sector, so stores miss on a line that another SM tracks
+pipeline-partial_SOURCE := pipeline.m
+pipeline-partial_EDIT := $(pipeline_THREE) \
+                         -e 's/^  START_LINES : 0;/  START_LINES : 1;/' \
+                         -e 's/^  START_PARTIAL : false;/  START_PARTIAL : true;/' \
+                         $(pipeline_CREDIT_COVERS) $(pipeline_WAYS_COVERS) $(pipeline_EVICTION_COVERS)
+
+# two lines tracked in two ways with two tokens, so that two stores in a row can name one SM
+pipeline-ways_SOURCE := pipeline.m
+pipeline-ways_EDIT := $(pipeline_THREE) \
+                      -e 's/^  WAYS : 1;/  WAYS : 2;/' \
+                      -e 's/^  START_LINES : 0;/  START_LINES : 2;/' \
+                      -e 's/^  START_SPENT : 0;/  START_SPENT : 1;/' \
+                      -e 's/^  ISSUE_CREDITS : 1;/  ISSUE_CREDITS : 2;/' \
+                      -e 's/^  BUDGET : 1;/  BUDGET : 2;/' \
+                      -e 's/^  LINK_CREDITS : 1;/  LINK_CREDITS : 2;/' \
+                      $(pipeline_PARTIAL_COVERS) $(pipeline_EVICTION_COVERS) \
+                      -e '/cover .*"eviction invalidation sent under the lock"/d' \
+                      -e '/cover .*"store meets a pending read of another SM and waits for the fill"/d' \
+                      -e '/cover .*"store appended as a target"/d' \
+                      -e '/cover .*"eviction merged into a live job"/d' \
+                      -e '/cover .*"eviction job created"/d' \
+                      -e '/cover .*"store performed after waiting for a fill"/d' \
+                      -e '/cover .*"store performed as a target"/d' \
+                      -e '/cover .*"request issued beside a waiting request of its SM"/d'
+
+# line 0 tracked, and an eviction of another set for the same SM
+pipeline-evictions_SOURCE := pipeline.m
+pipeline-evictions_EDIT := $(pipeline_THREE) \
+                           -e 's/^  START_LINES : 0;/  START_LINES : 1;/' \
+                           -e 's/^  FOREIGN_EVICTIONS : 0;/  FOREIGN_EVICTIONS : 1;/' \
+                           $(pipeline_CREDIT_COVERS) $(pipeline_PARTIAL_COVERS) $(pipeline_WAYS_COVERS)
 
 # SM L1 pipeline: one line with every request kind, then two lines in one way
 MODEL_RUNS += l1-pipeline l1-pipeline-evict

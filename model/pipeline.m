@@ -3,8 +3,10 @@ const
   LINES : 2;
   WAYS : 1;
   REQUESTS : 2;
+  TOTAL_REQUESTS : SMS * REQUESTS;
   REPLAYS : 2;
-  HOLDS : SMS * REQUESTS;
+  LIVE_OPS : REQUESTS;
+  HOLDS : SMS * LIVE_OPS;
   TARGETS : 2;
   UNBLOCK_WINDOW : 4;
   ISSUE_CREDITS : 1;
@@ -18,8 +20,22 @@ const
   REQUEST_HOLD_FREE : 2;
   TARGET_HOLD_FREE : 1;
 
-  -- times an SM may run out of tokens or link credits, and whether it then stays out of them
-  BLOCKS : 1;
+  -- tokens per window and link credits of every SM
+  BUDGET : 1;
+  LINK_CREDITS : 1;
+
+  -- eviction jobs of other sets, which spend the same tokens
+  FOREIGN_EVICTIONS : 0;
+
+  -- lines resident at the start (line w in way w) and tracked by one SM, and whether line 0 then
+  -- lacks the sector that stores write
+  START_LINES : 0;
+  START_PARTIAL : false;
+
+  -- tokens of the tracking SM that may already be spent at the start
+  START_SPENT : 0;
+
+  -- an SM whose tokens are not refilled once they have run out
   STUCK : false;
 
   -- design rules, switched off only to show what each one prevents
@@ -28,10 +44,21 @@ const
   RULE_ORDER_UNBLOCK : true;
   RULE_CREDIT_RELEASE : true;
   RULE_UNBLOCKED_RELEASE : true;
+  RULE_T4_ADMIT : true;
+  RULE_EVICT_LOCK : true;
+  RULE_STORE_WANT : true;
+  RULE_FILL_END_WAKE : true;
+  RULE_BOUNDARY_WAKE : true;
+  RULE_JOB_DONE_WAKE : true;
+  RULE_PORT_LIVE : true;
+
+  -- the eviction send keeps the token of refused stores, as the lock does
+  SEND_KEEPS_WANT : false;
 
 type
   sm_t : scalarset(SMS);
   line_t : 0..LINES-1;
+  job_line_t : 0..LINES;
   way_t : 0..WAYS-1;
   index_t : 0..REQUESTS-1;
   issued_t : 0..REQUESTS;
@@ -46,22 +73,25 @@ type
   target_count_t : 0..TARGETS;
   window_t : 0..UNBLOCK_WINDOW;
   job_t : 0..JOBS-1;
+  job_count_t : 0..JOBS;
   quarantine_t : 0..JOB_QUARANTINE;
   held_t : 0..HELD-1;
   held_count_t : 0..HELD;
   credit_t : 0..ISSUE_CREDITS;
-  block_count_t : 0..BLOCKS;
+  token_t : 0..BUDGET;
+  foreign_t : 0..FOREIGN_EVICTIONS;
 
   kind_e : enum { KindRead, KindStore };
   op_e : enum { OpNone, OpRequest, OpFillDone, OpTarget, OpJobDone };
   mshr_e : enum { MshrFree, MshrOpen, MshrFilled, MshrClosed, MshrServe };
-  wait_e : enum { WaitMshr, WaitReadHold, WaitEvictJob, WaitOrder, WaitCredit, WaitSm };
+  wait_e : enum { WaitMshr, WaitReadHold, WaitEvictJob, WaitOrder, WaitCredit, WaitSm, WaitFill };
+  record_e : enum { WindowQuiet, WindowRefused, WindowAdmitted };
 
   way_state_t : record
     valid : boolean;
     line : line_t;
     busy : boolean;
-    sector_valid : boolean;
+    full : boolean;
     inv_pending : boolean;
     sharers : array [sm_t] of boolean;
   end;
@@ -85,11 +115,14 @@ type
     index : index_t;
   end;
 
+  -- line LINES stands for a line of another set
   job_rec_t : record
     valid : boolean;
-    line : line_t;
+    line : job_line_t;
     store : boolean;
-    pending : array [sm_t] of boolean;
+    counted : boolean;
+    to_send : array [sm_t] of boolean;
+    to_ack : array [sm_t] of boolean;
     quarantine : quarantine_t;
   end;
 
@@ -108,6 +141,18 @@ type
     valid : boolean;
     version : version_t;
     frame : way_t;
+  end;
+
+  -- per SM state of the invalidation sender
+  budget_t : record
+    tokens : token_t;
+    lock : boolean;
+    want : boolean;
+    owed : boolean;
+    window : record_e;
+    blocked : boolean;
+    named : boolean;
+    stuck : boolean;
   end;
 
 var
@@ -154,6 +199,8 @@ var
   release_unblock : boolean;
   order_unblock : boolean;
   credit_returns : credit_t;
+  budgets : array [sm_t] of budget_t;
+  foreign : foreign_t;
 
   replay : array [replay_t] of op_t;
   replay_ready : array [replay_t] of boolean;
@@ -165,11 +212,6 @@ var
   hold_queue : array [hold_t] of op_t;
   hold_ready : array [hold_t] of boolean;
   hold_count : hold_count_t;
-  waiters : array [sm_t] of issued_t;
-  blocked : array [sm_t] of boolean;
-  blocked_q : array [sm_t] of boolean;
-  stuck : array [sm_t] of boolean;
-  blocks : block_count_t;
 
   heads : array [sm_t] of op_t;
   issued : array [sm_t] of issued_t;
@@ -205,7 +247,7 @@ begin
   w.valid := false;
   undefine w.line;
   w.busy := false;
-  w.sector_valid := false;
+  w.full := false;
   w.inv_pending := false;
   for s : sm_t do
     w.sharers[s] := false;
@@ -224,6 +266,17 @@ begin
   undefine h.done;
 end;
 
+procedure clear_job(var j : job_rec_t);
+begin
+  j.valid := false;
+  undefine j.line;
+  undefine j.counted;
+  for s : sm_t do
+    j.to_send[s] := false;
+    j.to_ack[s] := false;
+  end;
+end;
+
 function words_equal(a : word_t; b : word_t) : boolean;
 begin
   for w : way_t do
@@ -232,7 +285,7 @@ begin
     end;
     if a[w].valid then
       if a[w].line != b[w].line | a[w].busy != b[w].busy |
-         a[w].sector_valid != b[w].sector_valid |
+         a[w].full != b[w].full |
          a[w].inv_pending != b[w].inv_pending then
         return false;
       end;
@@ -261,6 +314,17 @@ begin
   return 0;
 end;
 
+function next_request() : 0..SMS*REQUESTS;
+var
+  count : 0..SMS*REQUESTS;
+begin
+  count := 0;
+  for s : sm_t do
+    count := count + issued[s];
+  end;
+  return count;
+end;
+
 function is_request(o : op_t) : boolean;
 begin
   return o.op = OpRequest;
@@ -268,7 +332,7 @@ end;
 
 function job_live(j : job_t) : boolean;
 begin
-  return jobs[j].valid & exists s : sm_t do jobs[j].pending[s] end;
+  return jobs[j].valid & exists s : sm_t do jobs[j].to_send[s] | jobs[j].to_ack[s] end;
 end;
 
 function line_has_job(l : line_t) : boolean;
@@ -327,26 +391,94 @@ begin
   return count;
 end;
 
+-- one scan of the job table: unsent invalidations of counted jobs, unsent ones of eviction
+-- jobs, and link credits left (the L1 returns a credit with its acknowledge)
+procedure count_sends(var unsent : array [sm_t] of job_count_t;
+                      var evicting : array [sm_t] of boolean;
+                      var links : array [sm_t] of 0..LINK_CREDITS);
+begin
+  for k : sm_t do
+    unsent[k] := 0;
+    evicting[k] := false;
+    links[k] := LINK_CREDITS;
+  end;
+  for j : job_t do
+    if jobs[j].valid then
+      for k : sm_t do
+        if jobs[j].to_send[k] then
+          if jobs[j].counted then
+            unsent[k] := unsent[k] + 1;
+          else
+            evicting[k] := true;
+          end;
+        end;
+        if jobs[j].to_ack[k] then
+          links[k] := links[k] - 1;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- the flag as registered for T3, which leaves out the job command then in T4
+function admit_flag(k : sm_t; need : 1..2; unsent : job_count_t; links : 0..LINK_CREDITS) : boolean;
+var
+  excluded : 0..1;
+begin
+  excluded := 0;
+  if budgets[k].named then
+    excluded := 1;
+  end;
+  return !budgets[k].lock &
+         budgets[k].tokens + excluded >= unsent + need &
+         links + excluded >= unsent + need;
+end;
+
+-- requests of an SM taken from its port and not yet performed or queued on a miss, and those of
+-- them that came from the hold queue
+procedure count_live(var live : array [sm_t] of 0..SMS*REQUESTS;
+                     var waiting : array [sm_t] of 0..SMS*REQUESTS);
+begin
+  for s : sm_t do
+    live[s] := 0;
+    waiting[s] := 0;
+  end;
+  for r : hold_t do
+    if r < hold_count then
+      live[hold_queue[r].sm] := live[hold_queue[r].sm] + 1;
+      waiting[hold_queue[r].sm] := waiting[hold_queue[r].sm] + 1;
+    end;
+  end;
+  for r : replay_t do
+    if r < replay_count then
+      live[replay[r].sm] := live[replay[r].sm] + 1;
+    end;
+  end;
+  if is_request(t0) then
+    live[t0.sm] := live[t0.sm] + 1;
+    if t0.from_hold then
+      waiting[t0.sm] := waiting[t0.sm] + 1;
+    end;
+  end;
+  if is_request(t2) then
+    live[t2.sm] := live[t2.sm] + 1;
+    if t2.from_hold then
+      waiting[t2.sm] := waiting[t2.sm] + 1;
+    end;
+  end;
+  if is_request(t3) then
+    live[t3.sm] := live[t3.sm] + 1;
+    if t3.from_hold then
+      waiting[t3.sm] := waiting[t3.sm] + 1;
+    end;
+  end;
+end;
+
 function masked(s : sm_t) : boolean;
 begin
   return exists r : replay_t do
     r < replay_count & replay[r].line = heads[s].line
   end;
-end;
-
-function eligible(s : sm_t) : boolean;
-begin
-  return heads[s].op = OpRequest & !masked(s) & waiters[s] = 0;
-end;
-
-function job_names_blocked(j : job_t) : boolean;
-begin
-  return exists u : sm_t do jobs[j].pending[u] & blocked_q[u] end;
-end;
-
-function other_sharer_blocked(w : way_state_t; s : sm_t) : boolean;
-begin
-  return exists u : sm_t do u != s & w.sharers[u] & blocked_q[u] end;
 end;
 
 -- reference view of whether a store at T3 would create or merge into a job
@@ -356,25 +488,45 @@ begin
          (word_hit(arch, l) & exists u : sm_t do u != s & arch[word_way(arch, l)].sharers[u] end);
 end;
 
+-- reference view of a store that is queued on no miss because its line may gain another sharer
+function store_exposed(s : sm_t; l : line_t) : boolean;
+begin
+  if !word_hit(arch, l) then
+    return false;
+  end;
+  if exists u : sm_t do u != s & arch[word_way(arch, l)].sharers[u] end then
+    return true;
+  end;
+  return mshr_state != MshrFree & mshr_line = l &
+         exists t : target_t do
+           t < mshr_count & mshr_targets[t].sm != s &
+           request_kind[mshr_targets[t].sm][mshr_targets[t].index] = KindRead
+         end;
+end;
+
 function hold_line_waits(l : line_t) : boolean;
 begin
   return exists r : hold_t do r < hold_count & hold_queue[r].line = l end;
 end;
 
-function read_slot_needs_sm(b : sm_t) : boolean;
+function hold_fill_waits(l : line_t) : boolean;
 begin
-  return exists h : held_t do
-    held[h].valid & held[h].read & jobs[held[h].job].valid & jobs[held[h].job].pending[b]
+  return exists r : hold_t do
+    r < hold_count & hold_queue[r].line = l & hold_queue[r].wait = WaitFill
   end;
 end;
 
--- requests that cannot finish while SM b stays blocked
+-- a job whose invalidation to b can never be sent while b gets no tokens
+function job_needs_sm(b : sm_t; j : job_t) : boolean;
+begin
+  return jobs[j].valid & jobs[j].to_send[b];
+end;
+
+-- requests that cannot finish while SM b stays without tokens
 function line_needs_sm(b : sm_t; s : sm_t; k : kind_e; l : line_t) : boolean;
 begin
-  if line_has_job(l) then
-    if jobs[line_job(l)].pending[b] then
-      return true;
-    end;
+  if exists j : job_t do job_needs_sm(b, j) & jobs[j].line = l end then
+    return true;
   end;
   if k = KindStore & s != b & word_hit(arch, l) then
     if arch[word_way(arch, l)].sharers[b] then
@@ -394,50 +546,37 @@ begin
   end;
 
   -- every later request of the line is kept behind a store that waits for b
-  if exists r : hold_t do
-       r < hold_count & hold_queue[r].line = l &
-       line_needs_sm(b, hold_queue[r].sm, hold_queue[r].kind, l)
-     end then
-    return true;
+  return exists r : hold_t do
+    r < hold_count & hold_queue[r].line = l &
+    line_needs_sm(b, hold_queue[r].sm, hold_queue[r].kind, l)
   end;
-  if request_kind[s][i] = KindRead & !performed[s][i] & line_has_job(l) & read_slot_needs_sm(b) then
-    return true;
-  end;
-  return false;
 end;
 
-function mshr_needs_sm(b : sm_t) : boolean;
+-- every miss waits when the MSHR waits for b, or when the only frames to take need b's admission
+function misses_need_sm(b : sm_t) : boolean;
 begin
-  if mshr_state = MshrFree then
-    return false;
-  end;
-  if mshr_wait_victim then
-    if jobs[mshr_victim_job].pending[b] then
-      return true;
+  if mshr_state != MshrFree then
+    if mshr_wait_victim then
+      if job_needs_sm(b, mshr_victim_job) then
+        return true;
+      end;
+    end;
+    if mshr_wait_own then
+      if job_needs_sm(b, mshr_own_job) then
+        return true;
+      end;
     end;
   end;
-  if mshr_wait_own then
-    if jobs[mshr_own_job].pending[b] then
-      return true;
-    end;
+  return forall v : way_t do
+    arch[v].valid & !arch[v].busy & arch[v].sharers[b] & line_has_job(arch[v].line)
   end;
-  if mshr_state = MshrServe & mshr_injected < mshr_count then
-    if request_kind[mshr_targets[mshr_injected].sm][mshr_targets[mshr_injected].index] = KindRead &
-       read_holds_free() < TARGET_HOLD_FREE & read_slot_needs_sm(b) then
-      return true;
-    end;
-  end;
-  return false;
 end;
 
--- an unperformed request of its SM ahead of it needs SM b, and it shares the
--- line or waits at the port behind a hold queue entry
+-- an unperformed request of its SM to the same line ahead of it needs SM b
 function behind_sm(b : sm_t; s : sm_t; i : index_t) : boolean;
 begin
   return exists j : index_t do
-    j < i & !performed[s][j] & needs_sm(b, s, j) &
-    (request_line[s][j] = request_line[s][i] |
-     (heads[s].op = OpRequest & heads[s].index = i & waiters[s] > 0))
+    j < i & !performed[s][j] & needs_sm(b, s, j) & request_line[s][j] = request_line[s][i]
   end;
 end;
 
@@ -523,108 +662,131 @@ begin
   observe(l, v);
 end;
 
-startstate
-begin
-  for w : way_t do
-    clear_way(ram[w]);
-    clear_way(arch[w]);
-  end;
-  last_valid := false;
-  undefine last_word;
-  clear_op(t0);
-  clear_op(t2);
-  undefine t2_data;
-  clear_op(t3);
-  undefine t3_word;
-  undefine t3_hit;
-  undefine t3_way;
-  undefine t3_cam;
-  undefine t3_job_hit;
-  undefine t3_job;
-  undefine t3_order;
-  t4_valid := false;
-  undefine t4_word;
-  t4_alloc := false;
-  undefine t4_alloc_line;
-  t4_store_job := false;
-  undefine t4_store_job_line;
-  undefine t4_store_job_index;
-  t4_replay := false;
-  undefine t4_replay_line;
-  undefine t4_replay_seq;
-  mshr_state := MshrFree;
-  undefine mshr_line;
-  undefine mshr_way;
-  undefine mshr_targets;
-  mshr_count := 0;
-  mshr_injected := 0;
-  mshr_wait_victim := false;
-  undefine mshr_victim_job;
-  mshr_wait_own := false;
-  undefine mshr_own_job;
-  for j : job_t do
-    jobs[j].valid := false;
-    undefine jobs[j].line;
-    undefine jobs[j].store;
-    for s : sm_t do
-      jobs[j].pending[s] := false;
+-- an empty set, or its first lines tracked by one SM
+ruleset first : sm_t; spent : 0..START_SPENT do
+  startstate
+  begin
+    for w : way_t do
+      clear_way(ram[w]);
     end;
-    jobs[j].quarantine := 0;
-  end;
-  for l : line_t do
-    jobdone_wait[l] := false;
-    version[l] := 0;
-    observed[l] := 0;
-  end;
-  for h : held_t do
-    clear_held(held[h]);
-  end;
-  release_unblock := false;
-  order_unblock := false;
-  for r : replay_t do
-    clear_op(replay[r]);
-    replay_ready[r] := false;
-  end;
-  replay_count := 0;
-  replay_waiting := false;
-  evict_waiting := false;
-  window := 0;
-  for r : hold_t do
-    clear_op(hold_queue[r]);
-    hold_ready[r] := false;
-  end;
-  hold_count := 0;
-  credit_returns := 0;
-  blocks := 0;
-  for s : sm_t do
-    clear_op(heads[s]);
-    issued[s] := 0;
-    waiters[s] := 0;
-    blocked[s] := false;
-    blocked_q[s] := false;
-    stuck[s] := false;
-    for i : index_t do
-      undefine request_line[s][i];
-      undefine request_kind[s][i];
-      performed[s][i] := false;
-      answered[s][i] := false;
-      has_credit[s][i] := false;
+    for s : sm_t do
+      for l : line_t do
+        copies[s][l].valid := false;
+        undefine copies[s][l].version;
+        undefine copies[s][l].frame;
+      end;
+    end;
+    for w : way_t do
+      if w < START_LINES then
+        ram[w].valid := true;
+        ram[w].line := w;
+        ram[w].full := !(START_PARTIAL & w = 0);
+        for s : sm_t do
+          if s = first then
+            ram[w].sharers[s] := true;
+            copies[s][w].valid := true;
+            copies[s][w].version := 0;
+            copies[s][w].frame := w;
+          end;
+        end;
+      end;
+    end;
+    arch := ram;
+    last_valid := false;
+    undefine last_word;
+    clear_op(t0);
+    clear_op(t2);
+    undefine t2_data;
+    clear_op(t3);
+    undefine t3_word;
+    undefine t3_hit;
+    undefine t3_way;
+    undefine t3_cam;
+    undefine t3_job_hit;
+    undefine t3_job;
+    undefine t3_order;
+    t4_valid := false;
+    undefine t4_word;
+    t4_alloc := false;
+    undefine t4_alloc_line;
+    t4_store_job := false;
+    undefine t4_store_job_line;
+    undefine t4_store_job_index;
+    t4_replay := false;
+    undefine t4_replay_line;
+    undefine t4_replay_seq;
+    mshr_state := MshrFree;
+    undefine mshr_line;
+    undefine mshr_way;
+    undefine mshr_targets;
+    mshr_count := 0;
+    mshr_injected := 0;
+    mshr_wait_victim := false;
+    undefine mshr_victim_job;
+    mshr_wait_own := false;
+    undefine mshr_own_job;
+    for j : job_t do
+      clear_job(jobs[j]);
+      undefine jobs[j].store;
+      jobs[j].quarantine := 0;
     end;
     for l : line_t do
-      copies[s][l].valid := false;
-      undefine copies[s][l].version;
-      undefine copies[s][l].frame;
+      jobdone_wait[l] := false;
+      version[l] := 0;
+      observed[l] := 0;
     end;
+    for h : held_t do
+      clear_held(held[h]);
+    end;
+    release_unblock := false;
+    order_unblock := false;
+    for r : replay_t do
+      clear_op(replay[r]);
+      replay_ready[r] := false;
+    end;
+    replay_count := 0;
+    replay_waiting := false;
+    evict_waiting := false;
+    window := 0;
+    for r : hold_t do
+      clear_op(hold_queue[r]);
+      hold_ready[r] := false;
+    end;
+    hold_count := 0;
+    credit_returns := 0;
+    foreign := 0;
+    for s : sm_t do
+      clear_op(heads[s]);
+      issued[s] := 0;
+      budgets[s].tokens := BUDGET;
+      if s = first & START_LINES > 0 then
+        budgets[s].tokens := BUDGET - spent;
+      end;
+      budgets[s].lock := false;
+      budgets[s].want := false;
+      budgets[s].owed := false;
+      budgets[s].window := WindowQuiet;
+      budgets[s].blocked := false;
+      budgets[s].named := false;
+      budgets[s].stuck := false;
+      for i : index_t do
+        undefine request_line[s][i];
+        undefine request_kind[s][i];
+        performed[s][i] := false;
+        answered[s][i] := false;
+        has_credit[s][i] := false;
+      end;
+    end;
+    next_seq := 0;
+    credits := ISSUE_CREDITS;
   end;
-  next_seq := 0;
-  credits := ISSUE_CREDITS;
 end;
 
 -- SM queues
 
 ruleset s : sm_t; k : kind_e; l : line_t do
   rule "request"
-    heads[s].op = OpNone & issued[s] < REQUESTS
+    heads[s].op = OpNone & issued[s] < REQUESTS & next_request() < TOTAL_REQUESTS
   ==>
   begin
     heads[s].op := OpRequest;
@@ -640,46 +802,54 @@ ruleset s : sm_t; k : kind_e; l : line_t do
   end;
 end;
 
--- an L1 takes an invalidation, drops its copy and acknowledges
+-- an L1 drops its copy and acknowledges, returning the link credit
 
--- tokens or link credits of an SM run out and come back, or stay out
-
-ruleset s : sm_t do
-  -- a block only matters to a store still to be performed at an SM with a copy or an
-  -- invalidation to take, and any block before that is the same as one made then
-  rule "block"
-    blocks < BLOCKS & !exists u : sm_t do blocked[u] end &
-    ((exists l : line_t do copies[s][l].valid end) |
-     (exists j : job_t do jobs[j].valid & jobs[j].pending[s] end)) &
-    exists u : sm_t do
-      exists i : index_t do
-        i < issued[u] & request_kind[u][i] = KindStore & !performed[u][i]
-      end
-    end
+ruleset j : job_t; s : sm_t do
+  rule "invalidation taken"
+    jobs[j].valid & jobs[j].to_ack[s]
   ==>
   begin
-    blocked[s] := true;
-    stuck[s] := STUCK;
-    blocks := blocks + 1;
-  end;
-
-  rule "unblock"
-    blocked[s] & !stuck[s]
-  ==>
-  begin
-    blocked[s] := false;
+    if jobs[j].line < LINES then
+      copies[s][jobs[j].line].valid := false;
+      undefine copies[s][jobs[j].line].version;
+      undefine copies[s][jobs[j].line].frame;
+    end;
+    jobs[j].to_ack[s] := false;
   end;
 end;
 
-ruleset j : job_t; s : sm_t do
-  rule "invalidate and acknowledge"
-    jobs[j].valid & jobs[j].pending[s] & !blocked[s]
+-- a store of another SM waits in the hold queue for s
+function store_refused(s : sm_t) : boolean;
+begin
+  return exists r : hold_t do
+    r < hold_count & hold_queue[r].wait = WaitSm & hold_queue[r].sm != s &
+    word_hit(arch, hold_queue[r].line) & arch[word_way(arch, hold_queue[r].line)].sharers[s]
+  end;
+end;
+
+-- an eviction job of another set, which competes for the tokens only while a refused store waits
+ruleset s : sm_t do
+  rule "eviction in another set"
+    foreign < FOREIGN_EVICTIONS & evict_job_ok() & free_job_exists() & store_refused(s)
+  ==>
+  var
+    j : job_t;
+  begin
+    j := free_job();
+    jobs[j].valid := true;
+    jobs[j].line := LINES;
+    jobs[j].store := false;
+    jobs[j].counted := false;
+    jobs[j].to_send[s] := true;
+    foreign := foreign + 1;
+  end;
+
+  -- the SM's window lasts past every other event from here on
+  rule "tokens no longer refilled"
+    STUCK & budgets[s].tokens = 0 & !exists u : sm_t do budgets[u].stuck end
   ==>
   begin
-    copies[s][jobs[j].line].valid := false;
-    undefine copies[s][jobs[j].line].version;
-    undefine copies[s][jobs[j].line].frame;
-    jobs[j].pending[s] := false;
+    budgets[s].stuck := true;
   end;
 end;
 
@@ -713,18 +883,41 @@ begin
   assert !line_has_job(mshr_line) "miss sent to memory while its line has a live job";
   for s : sm_t do
     for l : line_t do
-      assert !(copies[s][l].valid & copies[s][l].frame = mshr_way)
+      assert !(copies[s][l].valid & copies[s][l].frame = mshr_way &
+               !(l = mshr_line & arch[mshr_way].sharers[s]))
         "frame refilled while a copy of its previous line is not invalidated";
     end;
   end;
   mshr_state := MshrFilled;
 end;
 
+-- a window boundary is taken only where it changes a token or a window record, because a
+-- boundary that changes nothing would only wake the hold queue and hide a missing wake
+function boundary_changes() : boolean;
+begin
+  return exists k : sm_t do
+    (budgets[k].tokens < BUDGET & !budgets[k].stuck) | budgets[k].window != WindowQuiet |
+    budgets[k].want | budgets[k].owed
+  end;
+end;
+
+-- the arbiter's choice matters only when both ports hold a request, and the first SM stands in
+-- for both otherwise
+function pick_matters(pick : sm_t) : boolean;
+begin
+  if forall u : sm_t do heads[u].op = OpRequest end then
+    return true;
+  end;
+  for u : sm_t do
+    return u = pick;
+  end;
+end;
+
 -- one clock edge
 
-ruleset pick : sm_t; victim : way_t do
+ruleset pick : sm_t; victim : way_t; boundary : boolean do
   rule "clock"
-    true
+    pick_matters(pick) & (!boundary | boundary_changes())
   ==>
   var
     word : word_t;
@@ -736,6 +929,7 @@ ruleset pick : sm_t; victim : way_t do
     order_t2 : boolean;
     retag : boolean;
     to_replay : boolean;
+    write_word : boolean;
     wait : wait_e;
     alloc : boolean;
     mshr_unblock : boolean;
@@ -750,41 +944,122 @@ ruleset pick : sm_t; victim : way_t do
     kept : target_count_t;
     stop : boolean;
     others : boolean;
+    exposed : boolean;
+    seen : boolean;
+    locked : boolean;
     inflight : 0..4;
     old_t0 : op_t;
     old_t2 : op_t;
     old_t3 : op_t;
     old_ram : word_t;
-    old_replay : array [replay_t] of op_t;
-    old_replay_count : replay_count_t;
-    old_hold_queue : array [hold_t] of op_t;
-    old_hold_count : hold_count_t;
+    mshr_waits_q : boolean;
+    evict_waits_q : boolean;
     s : sm_t;
     l : line_t;
     vl : line_t;
-    nv : version_t;
     picked : boolean;
     store_job : boolean;
     store_job_index : job_t;
     retired_evict : boolean;
+    freed_job : boolean;
     t0_moves : boolean;
     needs_evict : boolean;
     victim_live : boolean;
     victim_job : job_t;
     j : job_t;
     replayed_left : boolean;
-    slipped : boolean;
     to_hold : boolean;
-    credit_back : boolean;
     hold_release : boolean;
     fell : boolean;
+    fill_end : boolean;
+    fill_line : line_t;
+    admit : array [sm_t] of boolean;
+    lock_next : array [sm_t] of boolean;
+    refused : array [sm_t] of boolean;
+    named : array [sm_t] of boolean;
+    added : array [sm_t] of boolean;
+    refused_any : boolean;
+    unsent : array [sm_t] of job_count_t;
+    evicting : array [sm_t] of boolean;
+    links : array [sm_t] of 0..LINK_CREDITS;
+    sm_admit : array [sm_t] of boolean;
+    sent : boolean;
+    spare : 1..2;
+    admit_next : boolean;
+    live : array [sm_t] of 0..SMS*REQUESTS;
+    waiting : array [sm_t] of 0..SMS*REQUESTS;
+    port_ok : array [sm_t] of boolean;
   begin
+    -- the port is held only while its SM has LIVE_OPS requests live
+    count_live(live, waiting);
+    for u : sm_t do
+      port_ok[u] := heads[u].op = OpRequest & !masked(u) & live[u] < LIVE_OPS;
+      if !RULE_PORT_LIVE then
+        port_ok[u] := port_ok[u] & waiting[u] = 0;
+      end;
+      assert port_ok[u] | heads[u].op != OpRequest | masked(u) | live[u] >= LIVE_OPS
+        "SM skipped at the port below its live limit";
+    end;
+
     old_t0 := t0;
     old_t2 := t2;
     old_t3 := t3;
     old_ram := ram;
-    old_replay := replay;
-    old_replay_count := replay_count;
+    mshr_waits_q := exists r : replay_t do r < replay_count & replay[r].wait = WaitMshr end;
+    evict_waits_q := (exists r : replay_t do r < replay_count & replay[r].wait = WaitEvictJob end) |
+                     (exists r : hold_t do r < hold_count & hold_queue[r].wait = WaitEvictJob end);
+
+    -- invalidation sender: flags seen by T3 this cycle, the lock for the next one, and the sends
+    -- of this edge, all from the values before the edge
+    count_sends(unsent, evicting, links);
+    for k : sm_t do
+      sm_admit[k] := admit_flag(k, 1, unsent[k], links[k]);
+      if RULE_T4_ADMIT & budgets[k].named then
+        admit[k] := admit_flag(k, 2, unsent[k], links[k]);
+      else
+        admit[k] := sm_admit[k];
+      end;
+      refused[k] := false;
+      named[k] := false;
+      lock_next[k] := RULE_EVICT_LOCK & evicting[k] & links[k] >= 1;
+      if RULE_STORE_WANT & budgets[k].want then
+        lock_next[k] := lock_next[k] & budgets[k].tokens >= unsent[k] + 2;
+      else
+        lock_next[k] := lock_next[k] & budgets[k].tokens >= unsent[k] + 1;
+      end;
+
+      sent := false;
+      spare := 1;
+      if SEND_KEEPS_WANT & budgets[k].want then
+        spare := 2;
+      end;
+      if unsent[k] > 0 then
+        if budgets[k].tokens >= 1 & links[k] >= 1 then
+          for i : job_t do
+            if !sent & jobs[i].valid & jobs[i].counted & jobs[i].to_send[k] then
+              sent := true;
+              jobs[i].to_send[k] := false;
+              jobs[i].to_ack[k] := true;
+            end;
+          end;
+        end;
+      elsif evicting[k] & (budgets[k].lock | !RULE_EVICT_LOCK) & links[k] >= 1 & budgets[k].tokens >= spare then
+        -- a window that follows one in which a store was refused and none admitted keeps a token
+        -- for stores
+        assert !budgets[k].owed | budgets[k].tokens >= 2 "eviction takes the token left to refused stores";
+        cover budgets[k].lock "eviction invalidation sent under the lock";
+        for i : job_t do
+          if !sent & jobs[i].valid & !jobs[i].counted & jobs[i].to_send[k] then
+            sent := true;
+            jobs[i].to_send[k] := false;
+            jobs[i].to_ack[k] := true;
+          end;
+        end;
+      end;
+      if sent then
+        budgets[k].tokens := budgets[k].tokens - 1;
+      end;
+    end;
 
     -- T2 compare on a word forwarded from registered sources only
     if t2.op != OpNone then
@@ -815,11 +1090,13 @@ ruleset pick : sm_t; victim : way_t do
 
     retag := false;
     to_replay := false;
+    write_word := false;
     alloc := false;
     mshr_unblock := false;
     store_job := false;
     replayed_left := false;
-    credit_back := false;
+    fill_end := false;
+    refused_any := false;
 
     -- T3 takes the word from the T4 register when it holds one
     if t3.op != OpNone then
@@ -878,27 +1155,34 @@ ruleset pick : sm_t; victim : way_t do
             cover !t3_order "younger request replayed behind the request in T4";
           elsif cam then
             if (mshr_state = MshrOpen | mshr_state = MshrFilled) & mshr_count < TARGETS then
-              -- an appended store keeps a credit, because the fill-done pass may add sharers ahead of it
-              if t3.kind = KindStore & credits = 0 then
+              -- a store is not queued where a read of another SM may make it need a job
+              others := exists u : sm_t do u != s & next_word[mshr_way].sharers[u] end;
+              exposed := false;
+              if t3.kind = KindStore then
+                exposed := others |
+                           exists t : target_t do
+                             t < mshr_count & mshr_targets[t].sm != s &
+                             request_kind[mshr_targets[t].sm][mshr_targets[t].index] = KindRead
+                           end;
+              end;
+              if exposed then
                 to_replay := true;
-                wait := WaitCredit;
-                cover true "store target waits for a credit";
+                wait := WaitFill;
+                assert store_exposed(s, l) "store waits for a fill it need not wait for";
+                cover !others "store meets a pending read of another SM and waits for the fill";
+                cover others "store meets the miss of a resident line that another SM shares";
               else
-                if t3.kind = KindStore then
-                  credits := credits - 1;
-                  has_credit[s][t3.index] := true;
-                end;
                 mshr_targets[mshr_count].sm := s;
                 mshr_targets[mshr_count].index := t3.index;
                 mshr_count := mshr_count + 1;
+                cover t3.kind = KindStore "store appended as a target";
               end;
             else
               to_replay := true;
               wait := WaitMshr;
             end;
-          elsif t3_hit then
+          elsif t3_hit & (t3.kind = KindRead | next_word[t3_way].full) then
             assert !next_word[t3_way].busy "busy frame without a live MSHR";
-            assert next_word[t3_way].sector_valid "hit on a frame without data";
             if t3.kind = KindRead then
               if job_hit then
                 if read_holds_free() >= REQUEST_HOLD_FREE then
@@ -915,66 +1199,122 @@ ruleset pick : sm_t; victim : way_t do
                 deliver_tracked(next_word, t3_way, s, t3.index, l);
               end;
             else
+              -- every other sharer must be admitted before the store takes a credit
               others := exists u : sm_t do u != s & next_word[t3_way].sharers[u] end;
-              if (job_hit & job_names_blocked(job_index)) | other_sharer_blocked(next_word[t3_way], s) then
-                to_replay := true;
-                wait := WaitSm;
-                assert store_needs_job(s, l) "store that needs no job waits for a blocked SM";
-                cover true "store waits for a blocked SM";
-              elsif (job_hit | others) & credits = 0 then
-                to_replay := true;
-                wait := WaitCredit;
-                assert store_needs_job(s, l) "store that needs no job waits for a credit";
-                cover true "store waits for a credit";
-              end;
-            end;
-            if t3.kind = KindStore & !to_replay then
-              perform(s, t3.index, l);
-              version[l] := version[l] + 1;
-              if copies[s][l].valid then
-                copies[s][l].version := version[l];
-              end;
               if job_hit | others then
-                credits := credits - 1;
-                has_credit[s][t3.index] := true;
-                slipped := exists u : sm_t do blocked[u] & u != s & next_word[t3_way].sharers[u] end;
-                if job_hit then
-                  slipped := slipped | exists u : sm_t do blocked[u] & jobs[job_index].pending[u] end;
-                end;
-                cover slipped "store takes a credit for a job naming an SM blocked in this cycle";
-              end;
-              if job_hit then
                 for u : sm_t do
-                  if u != s & next_word[t3_way].sharers[u] & !jobs[job_index].pending[u] then
-                    jobs[job_index].pending[u] := true;
+                  if u != s & next_word[t3_way].sharers[u] & !admit[u] then
+                    refused[u] := true;
+                    refused_any := true;
                   end;
                 end;
-                hold_response(false, s, t3.index, l, version[l], job_index);
-                cover true "store merged into a live job";
-                next_word[t3_way].inv_pending := true;
-              elsif others then
-                assert free_job_exists() "job table overflow at a store job";
-                j := free_job();
-                jobs[j].valid := true;
-                jobs[j].line := l;
-                jobs[j].store := true;
-                for u : sm_t do
-                  jobs[j].pending[u] := u != s & next_word[t3_way].sharers[u];
+                if refused_any then
+                  to_replay := true;
+                  wait := WaitSm;
+                  assert store_needs_job(s, l) "store that needs no job waits for an SM";
+                  seen := exists u : sm_t do refused[u] & sm_admit[u] end;
+                  locked := exists u : sm_t do refused[u] & budgets[u].lock end;
+                  cover true "store refused for an SM";
+                  cover seen "store refused for the command in T4 alone";
+                  cover locked "store refused during an eviction's turn";
+                elsif credits = 0 then
+                  to_replay := true;
+                  wait := WaitCredit;
+                  assert store_needs_job(s, l) "store that needs no job waits for a credit";
+                  cover true "store waits for a credit";
                 end;
-                store_job := true;
-                store_job_index := j;
-                hold_response(false, s, t3.index, l, version[l], j);
-                cover true "store job created at a hit";
-                cover exists k : job_t do jobs[k].quarantine > 0 end "store job created beside a quarantined index";
-                next_word[t3_way].inv_pending := true;
-              else
-                observe(l, version[l]);
-                answer(s, t3.index);
               end;
-              for u : sm_t do
-                if u != s then
-                  next_word[t3_way].sharers[u] := false;
+              if !to_replay then
+                perform(s, t3.index, l);
+                version[l] := version[l] + 1;
+                if copies[s][l].valid then
+                  copies[s][l].version := version[l];
                 end;
+                if job_hit | others then
+                  credits := credits - 1;
+                  has_credit[s][t3.index] := true;
+                  seen := exists u : sm_t do u != s & next_word[t3_way].sharers[u] & budgets[u].named end;
+                  cover seen "store admitted for an SM named by the command in T4";
+                end;
+                if job_hit then
+                  assert jobs[job_index].counted "store merges into an uncounted job";
+                  for u : sm_t do
+                    if u != s & next_word[t3_way].sharers[u] then
+                      assert !jobs[job_index].to_send[u] & !jobs[job_index].to_ack[u]
+                        "sharer already waited for by the job";
+                      jobs[job_index].to_send[u] := true;
+                      named[u] := true;
+                    end;
+                  end;
+                  hold_response(false, s, t3.index, l, version[l], job_index);
+                  cover true "store merged into a live job";
+                  next_word[t3_way].inv_pending := true;
+                elsif others then
+                  assert free_job_exists() "job table overflow at a store job";
+                  j := free_job();
+                  jobs[j].valid := true;
+                  jobs[j].line := l;
+                  jobs[j].store := true;
+                  jobs[j].counted := true;
+                  for u : sm_t do
+                    jobs[j].to_send[u] := u != s & next_word[t3_way].sharers[u];
+                    named[u] := jobs[j].to_send[u];
+                  end;
+                  store_job := true;
+                  store_job_index := j;
+                  hold_response(false, s, t3.index, l, version[l], j);
+                  cover true "store job created at a hit";
+                  seen := exists k : job_t do jobs[k].quarantine > 0 end;
+                  cover seen "store job created beside a quarantined index";
+                  next_word[t3_way].inv_pending := true;
+                else
+                  observe(l, version[l]);
+                  answer(s, t3.index);
+                end;
+                for u : sm_t do
+                  if u != s then
+                    next_word[t3_way].sharers[u] := false;
+                  end;
+                end;
+              end;
+            end;
+            write_word := !to_replay;
+          elsif t3_hit then
+            -- a store that misses the store sector of a resident line
+            assert !next_word[t3_way].busy "busy frame without a live MSHR";
+            if mshr_state != MshrFree | (!t3.from_replay & replay_waiting) then
+              to_replay := true;
+              wait := WaitMshr;
+            else
+              exposed := exists u : sm_t do u != s & next_word[t3_way].sharers[u] end;
+              next_word[t3_way].busy := true;
+              alloc := true;
+              write_word := true;
+              mshr_state := MshrOpen;
+              mshr_line := l;
+              mshr_way := t3_way;
+              mshr_wait_victim := false;
+              undefine mshr_victim_job;
+              mshr_wait_own := job_hit;
+              if job_hit then
+                mshr_own_job := job_index;
+              else
+                undefine mshr_own_job;
+              end;
+              mshr_injected := 0;
+              if exposed then
+                -- fetch without a target, and wait for the fill
+                to_replay := true;
+                wait := WaitFill;
+                mshr_count := 0;
+                undefine mshr_targets;
+                assert store_exposed(s, l) "store waits for a fill it need not wait for";
+                cover true "store misses a resident line that another SM shares";
+              else
+                mshr_targets[0].sm := s;
+                mshr_targets[0].index := t3.index;
+                mshr_count := 1;
+                cover true "store allocates on a resident line";
               end;
             end;
           elsif mshr_state != MshrFree | (!t3.from_replay & replay_waiting) then
@@ -997,7 +1337,7 @@ ruleset pick : sm_t; victim : way_t do
               to_replay := true;
               wait := WaitMshr;
             else
-              -- victim lookup is exact
+              -- victim lookup is exact, and a merge into its counted job needs the same admission
               victim_live := false;
               needs_evict := false;
               if next_word[chosen].valid then
@@ -1005,11 +1345,20 @@ ruleset pick : sm_t; victim : way_t do
                 victim_live := line_has_job(vl);
                 if victim_live then
                   victim_job := line_job(vl);
+                  for u : sm_t do
+                    if next_word[chosen].sharers[u] & !admit[u] then
+                      refused[u] := true;
+                      refused_any := true;
+                    end;
+                  end;
                 end;
                 needs_evict := !victim_live &
                                exists u : sm_t do next_word[chosen].sharers[u] end;
               end;
-              if needs_evict & (!evict_job_ok() | (!t3.from_replay & evict_waiting)) then
+              if refused_any then
+                to_replay := true;
+                wait := WaitEvictJob;
+              elsif needs_evict & (!evict_job_ok() | (!t3.from_replay & evict_waiting)) then
                 to_replay := true;
                 wait := WaitEvictJob;
               else
@@ -1017,9 +1366,13 @@ ruleset pick : sm_t; victim : way_t do
                 mshr_wait_victim := false;
                 undefine mshr_victim_job;
                 if victim_live then
+                  assert jobs[victim_job].counted "eviction merges into an uncounted job";
                   for u : sm_t do
-                    if next_word[chosen].sharers[u] & !jobs[victim_job].pending[u] then
-                      jobs[victim_job].pending[u] := true;
+                    if next_word[chosen].sharers[u] then
+                      assert !jobs[victim_job].to_send[u] & !jobs[victim_job].to_ack[u]
+                        "sharer already waited for by the job";
+                      jobs[victim_job].to_send[u] := true;
+                      named[u] := true;
                     end;
                   end;
                   mshr_wait_victim := true;
@@ -1031,8 +1384,9 @@ ruleset pick : sm_t; victim : way_t do
                   jobs[j].valid := true;
                   jobs[j].line := vl;
                   jobs[j].store := false;
+                  jobs[j].counted := false;
                   for u : sm_t do
-                    jobs[j].pending[u] := next_word[chosen].sharers[u];
+                    jobs[j].to_send[u] := next_word[chosen].sharers[u];
                   end;
                   mshr_wait_victim := true;
                   mshr_victim_job := j;
@@ -1050,6 +1404,7 @@ ruleset pick : sm_t; victim : way_t do
                 next_word[chosen].busy := true;
                 retag := true;
                 alloc := true;
+                write_word := true;
                 mshr_state := MshrOpen;
                 mshr_line := l;
                 mshr_way := chosen;
@@ -1061,15 +1416,23 @@ ruleset pick : sm_t; victim : way_t do
             end;
           end;
 
+          if !to_replay then
+            write_word := true;
+          end;
           if !to_replay & t3.from_replay then
             replayed_left := true;
             cover t3.wait = WaitOrder "request replayed for order performed";
+            cover t3.wait = WaitFill "store performed after waiting for a fill";
+            cover t3.wait = WaitSm "refused store performed";
           end;
 
         case OpFillDone:
           assert mshr_state = MshrClosed "fill-done without a closed MSHR";
           assert !job_hit "fill-done pass meets a live job of its line";
-          next_word[mshr_way].sector_valid := true;
+          next_word[mshr_way].full := true;
+          fill_end := true;
+          fill_line := l;
+          write_word := true;
 
           -- read targets ahead of the first store
           kept := 0;
@@ -1102,62 +1465,21 @@ ruleset pick : sm_t; victim : way_t do
         case OpTarget:
           assert mshr_state = MshrServe "target without a serving MSHR";
           s := t3.sm;
+          write_word := true;
           perform(s, t3.index, l);
           if request_kind[s][t3.index] = KindRead then
-            if job_hit then
-              assert read_holds_free() > 0 "read target finds no read slot";
-              cover true "read target held";
-              hold_response(true, s, t3.index, l, version[l], job_index);
-            else
-              deliver_tracked(next_word, mshr_way, s, t3.index, l);
-            end;
+            assert !job_hit "read target meets a live job";
+            deliver_tracked(next_word, mshr_way, s, t3.index, l);
           else
             version[l] := version[l] + 1;
             if copies[s][l].valid then
               copies[s][l].version := version[l];
             end;
             others := exists u : sm_t do u != s & next_word[mshr_way].sharers[u] end;
-            if job_hit | others then
-              assert has_credit[s][t3.index] "store target needs a job without a credit";
-              slipped := exists u : sm_t do blocked_q[u] & u != s & next_word[mshr_way].sharers[u] end;
-              cover slipped "store target creates a job naming a blocked SM";
-            end;
-            if job_hit then
-              for u : sm_t do
-                if u != s & next_word[mshr_way].sharers[u] & !jobs[job_index].pending[u] then
-                  jobs[job_index].pending[u] := true;
-                end;
-              end;
-              hold_response(false, s, t3.index, l, version[l], job_index);
-              cover true "store target merged into a live job";
-              next_word[mshr_way].inv_pending := true;
-            elsif others then
-              assert free_job_exists() "job table overflow at a store job";
-              j := free_job();
-              jobs[j].valid := true;
-              jobs[j].line := l;
-              jobs[j].store := true;
-              for u : sm_t do
-                jobs[j].pending[u] := u != s & next_word[mshr_way].sharers[u];
-              end;
-              store_job := true;
-              store_job_index := j;
-              hold_response(false, s, t3.index, l, version[l], j);
-              cover true "store job created by a target";
-              next_word[mshr_way].inv_pending := true;
-            else
-              observe(l, version[l]);
-              answer(s, t3.index);
-              if has_credit[s][t3.index] then
-                has_credit[s][t3.index] := false;
-                credit_back := true;
-              end;
-            end;
-            for u : sm_t do
-              if u != s then
-                next_word[mshr_way].sharers[u] := false;
-              end;
-            end;
+            assert !job_hit & !others "store target would be held on a job";
+            observe(l, version[l]);
+            answer(s, t3.index);
+            cover true "store performed as a target";
           end;
           if t3.index = mshr_targets[mshr_count - 1].index &
              t3.sm = mshr_targets[mshr_count - 1].sm then
@@ -1166,13 +1488,14 @@ ruleset pick : sm_t; victim : way_t do
           end;
 
         case OpJobDone:
+          write_word := true;
           if word_hit(next_word, l) & !job_hit then
             next_word[word_way(next_word, l)].inv_pending := false;
             cover true "job-done pass clears inv pending";
           end;
       end;
 
-      if !to_replay then
+      if write_word then
         arch := next_word;
       end;
     end;
@@ -1195,6 +1518,7 @@ ruleset pick : sm_t; victim : way_t do
     -- store slots and the eviction count follow a job to the end of its quarantine, so a
     -- returned credit or eviction offer always finds a free index
     retired_evict := false;
+    freed_job := false;
     for k : job_t do
       if jobs[k].quarantine > 0 then
         jobs[k].quarantine := jobs[k].quarantine - 1;
@@ -1213,6 +1537,7 @@ ruleset pick : sm_t; victim : way_t do
     end;
     for k : job_t do
       if jobs[k].valid & !job_live(k) then
+        freed_job := true;
         if mshr_wait_victim & mshr_victim_job = k then
           mshr_wait_victim := false;
           undefine mshr_victim_job;
@@ -1229,26 +1554,59 @@ ruleset pick : sm_t; victim : way_t do
         if jobs[k].store then
           jobdone_wait[jobs[k].line] := true;
         end;
-        jobs[k].valid := false;
-        undefine jobs[k].line;
+        clear_job(jobs[k]);
         jobs[k].quarantine := JOB_QUARANTINE;
       end;
     end;
 
     unblock := mshr_unblock | retired_evict | release_unblock | order_unblock;
 
-    -- the count seen at T3 is the registered one, and the blocked vector is seen a cycle late
+    -- window records, then the boundary, which ends the window of this cycle's decision
+    for k : sm_t do
+      if refused[k] then
+        budgets[k].want := true;
+        if budgets[k].window = WindowQuiet then
+          budgets[k].window := WindowRefused;
+        end;
+      end;
+      if named[k] then
+        budgets[k].window := WindowAdmitted;
+      end;
+    end;
+    if boundary then
+      for k : sm_t do
+        if !budgets[k].stuck then
+          budgets[k].tokens := BUDGET;
+        end;
+        budgets[k].want := budgets[k].window = WindowRefused;
+        budgets[k].owed := budgets[k].want;
+        budgets[k].window := WindowQuiet;
+      end;
+    end;
+
+    -- registered lock and T4 names, and the blocked flag that the next cycle's T3 sees
+    count_sends(unsent, evicting, links);
+    fell := false;
+    for k : sm_t do
+      assert budgets[k].tokens >= unsent[k] "counted invalidation without its token";
+      budgets[k].lock := lock_next[k];
+      budgets[k].named := named[k];
+      admit_next := admit_flag(k, 1, unsent[k], links[k]);
+      if budgets[k].blocked & admit_next then
+        fell := true;
+      end;
+      budgets[k].blocked := !admit_next;
+    end;
+
+    -- the count seen at T3 is the registered one
+    hold_release := release_unblock | retired_evict | (RULE_JOB_DONE_WAKE & freed_job) |
+                    (RULE_CREDIT_RELEASE & credit_returns > 0 & credits = 0) |
+                    (RULE_UNBLOCKED_RELEASE & fell) |
+                    (RULE_BOUNDARY_WAKE & boundary);
+    if fill_end then
+      hold_release := hold_release | (RULE_FILL_END_WAKE & hold_fill_waits(fill_line));
+    end;
     credits := credits + credit_returns;
-    if credit_back then
-      credits := credits + 1;
-    end;
-    fell := exists u : sm_t do blocked_q[u] & !blocked[u] end;
-    hold_release := release_unblock | retired_evict |
-                    (RULE_CREDIT_RELEASE & (credit_returns > 0 | credit_back)) |
-                    (RULE_UNBLOCKED_RELEASE & fell);
-    for u : sm_t do
-      blocked_q[u] := blocked[u];
-    end;
     credit_returns := 0;
     release_unblock := false;
     order_unblock := RULE_ORDER_UNBLOCK & replayed_left;
@@ -1266,7 +1624,7 @@ ruleset pick : sm_t; victim : way_t do
       undefine last_word;
     end;
 
-    if old_t3.op != OpNone & !to_replay then
+    if old_t3.op != OpNone & write_word then
       t4_valid := true;
       t4_word := next_word;
       t4_alloc := alloc;
@@ -1373,14 +1731,13 @@ ruleset pick : sm_t; victim : way_t do
       end;
     end;
 
-    -- job and credit waits go to the hold queue, and so does an order wait behind one of its line
+    -- waits for jobs, credits, SMs and fills go to the hold queue, and so does an order wait
+    -- behind one of its line
     to_hold := false;
     if to_replay then
       to_hold := wait = WaitReadHold | wait = WaitEvictJob | wait = WaitCredit | wait = WaitSm |
-                 (wait = WaitOrder & hold_line_waits(old_t3.line));
+                 wait = WaitFill | (wait = WaitOrder & hold_line_waits(old_t3.line));
     end;
-    old_hold_queue := hold_queue;
-    old_hold_count := hold_count;
 
     -- T0 is loaded only while empty or accepted by T1, replays ahead of new requests
     if old_t0.op = OpNone | t0_moves then
@@ -1421,12 +1778,12 @@ ruleset pick : sm_t; victim : way_t do
           hold_ready[hold_count] := false;
         elsif REPLAYS - replay_count >= inflight then
           picked := false;
-          if eligible(pick) then
+          if port_ok[pick] then
             s := pick;
             picked := true;
           else
             for u : sm_t do
-              if !picked & eligible(u) then
+              if !picked & port_ok[u] then
                 s := u;
                 picked := true;
               end;
@@ -1437,21 +1794,15 @@ ruleset pick : sm_t; victim : way_t do
             t0.seq := next_seq;
             next_seq := next_seq + 1;
             clear_op(heads[s]);
+            cover waiting[s] > 0 "request issued beside a waiting request of its SM";
           end;
         end;
       end;
     end;
 
     -- replay queue write, flags registered from the queue of this cycle
-    replay_waiting := exists r : replay_t do
-                        r < old_replay_count & old_replay[r].wait = WaitMshr
-                      end;
-    evict_waiting := (exists r : replay_t do
-                        r < old_replay_count & old_replay[r].wait = WaitEvictJob
-                      end) |
-                     (exists r : hold_t do
-                        r < old_hold_count & old_hold_queue[r].wait = WaitEvictJob
-                      end);
+    replay_waiting := mshr_waits_q;
+    evict_waiting := evict_waits_q;
     if window > 0 then
       window := window - 1;
     end;
@@ -1492,15 +1843,6 @@ ruleset pick : sm_t; victim : way_t do
                                 (wait = WaitOrder & forall r : hold_t do r < hold_count -> hold_ready[r] end);
       hold_count := hold_count + 1;
     end;
-
-    -- an SM takes nothing from its port while it has a waiter
-    if old_t3.op = OpRequest then
-      if to_hold & !old_t3.from_hold then
-        waiters[old_t3.sm] := waiters[old_t3.sm] + 1;
-      elsif !to_hold & old_t3.from_hold then
-        waiters[old_t3.sm] := waiters[old_t3.sm] - 1;
-      end;
-    end;
   end;
 end;
 
@@ -1523,7 +1865,9 @@ invariant "tracked copy is covered"
       copies[s][l].valid ->
         ((arch[copies[s][l].frame].valid & arch[copies[s][l].frame].line = l &
           arch[copies[s][l].frame].sharers[s]) |
-         exists j : job_t do jobs[j].valid & jobs[j].line = l & jobs[j].pending[s] end)
+         exists j : job_t do
+           jobs[j].valid & jobs[j].line = l & (jobs[j].to_send[s] | jobs[j].to_ack[s])
+         end)
     end
   end;
 
@@ -1538,7 +1882,9 @@ invariant "sharer is not also waited for by a job of its line"
   forall v : way_t do
     forall s : sm_t do
       arch[v].valid & arch[v].sharers[s] ->
-        !exists j : job_t do jobs[j].valid & jobs[j].line = arch[v].line & jobs[j].pending[s] end
+        !exists j : job_t do
+          jobs[j].valid & jobs[j].line = arch[v].line & (jobs[j].to_send[s] | jobs[j].to_ack[s])
+        end
     end
   end;
 
@@ -1547,25 +1893,23 @@ invariant "live job of a resident line sets inv pending"
     arch[v].valid & !arch[v].busy & line_has_job(arch[v].line) -> arch[v].inv_pending
   end;
 
-invariant "waiting store holds no credit"
+invariant "waiting request holds no credit and is not performed"
   (forall r : replay_t do
-     r < replay_count -> !has_credit[replay[r].sm][replay[r].index]
+     r < replay_count ->
+       (!has_credit[replay[r].sm][replay[r].index] & !performed[replay[r].sm][replay[r].index])
    end) &
   (forall r : hold_t do
-     r < hold_count -> !has_credit[hold_queue[r].sm][hold_queue[r].index]
+     r < hold_count ->
+       (!has_credit[hold_queue[r].sm][hold_queue[r].index] & !performed[hold_queue[r].sm][hold_queue[r].index])
    end);
 
-invariant "credit held only by a held store or an appended target"
+invariant "credit held only by a held store"
   forall s : sm_t do
     forall i : index_t do
       has_credit[s][i] ->
-        ((exists h : held_t do
-            held[h].valid & !held[h].read & held[h].sm = s & held[h].index = i
-          end) |
-         (mshr_state != MshrFree & !performed[s][i] &
-          exists t : target_t do
-            t < mshr_count & mshr_targets[t].sm = s & mshr_targets[t].index = i
-          end))
+        exists h : held_t do
+          held[h].valid & !held[h].read & held[h].sm = s & held[h].index = i
+        end
     end
   end;
 
@@ -1577,18 +1921,19 @@ invariant "held store has its credit"
 invariant "credits are conserved"
   credits + credit_returns + credits_held() = ISSUE_CREDITS;
 
+-- checked from every state, so it covers the requests issued later as well
 liveness "every request answered and the slice drained"
-  (exists b : sm_t do stuck[b] end) |
+  (exists b : sm_t do budgets[b].stuck end) |
   ((forall s : sm_t do
-      issued[s] = REQUESTS & forall i : index_t do answered[s][i] end
+      forall i : index_t do i < issued[s] -> answered[s][i] end
     end) &
    mshr_state = MshrFree & (forall j : job_t do !jobs[j].valid end) &
    (forall h : held_t do !held[h].valid end));
 
-liveness "progress while an SM stays blocked"
+liveness "progress while an SM gets no tokens"
   forall b : sm_t do
-    stuck[b] ->
-      (mshr_needs_sm(b) |
+    budgets[b].stuck ->
+      (misses_need_sm(b) |
        forall s : sm_t do
          forall i : index_t do
            i < issued[s] -> (answered[s][i] | needs_sm(b, s, i) | behind_sm(b, s, i))

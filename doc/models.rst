@@ -183,37 +183,53 @@ has one frame, so every miss on the other line evicts. The model contains:
   accepts nothing;
 * the MSHR CAM compared in T2, corrected at T3 for the allocation now in T4
   and confirmed against the live entry;
-* MSHR allocation with the victim retagged and marked busy, targets appended
-  while the entry is open, the memory read held until the live jobs of the
-  victim line and of the own line have been freed, the fill-done pass serving
-  the read targets ahead of the first store, and the remaining targets
-  injected one per cycle;
+* MSHR allocation, either with the victim retagged and marked busy or, for a
+  store that misses the store sector of a resident line, on that frame with
+  its sharers kept. Targets are appended while the entry is open, the memory
+  read waits until the live jobs of the victim line and of the own line have
+  been freed, the fill-done pass makes the line whole and serves the read
+  targets ahead of the first store, and the remaining targets are injected
+  one per cycle;
+* exposed stores. A store that misses the store sector of a resident line
+  that another SM tracks makes an allocation without a target and waits with
+  ``WaitFill``. A store that meets the open MSHR of its line while the line
+  is resident with another sharer, or while the MSHR holds a read target of
+  another SM, waits with ``WaitFill`` and is not appended. Other stores are
+  appended or allocate as before;
 * the job table of the back-invalidation unit: line, store or eviction job,
-  and the SMs still to be invalidated. Jobs are created and merged at T3 as
-  the microarchitecture lists, a merge adds only SMs that the job does not
-  hold, a dead job is freed on the next edge and broadcast on ``job_done``,
-  and a freed index stays out of use for four cycles. An eviction job counts
+  whether the job is counted, the SMs still to be sent an invalidation and
+  the SMs still to acknowledge one. Jobs are created and merged at T3 as the
+  microarchitecture lists, a merge adds only SMs that are in neither set, a
+  dead job is freed on the next edge and broadcast on ``job_done``, and a
+  freed index stays out of use for four cycles. An eviction job counts
   against its class until its index is back in use, and that retirement is
   the unblock of a freed eviction job;
 * the job lookup in T2, corrected at T3 for a store job created by the
   operation in T4 and confirmed live, and the exact victim lookup at T3;
 * inv pending, set by a store job and cleared by the job-done pass when the
   line has no live job;
-* held responses, with store slots covered by the issue credits, read slots
-  taken at T3, and a read target behind a store target of its MSHR taking a
-  slot without a check. A read slot is released after its job was freed, and
-  a store slot after the job's index is back in use, which returns its
-  credit;
-* the issue credits, taken at T3 from the registered count by a store that
-  creates or merges into a job or is appended to the open MSHR, and by no
-  other store. A store that needs a credit while none is left waits with
-  ``WaitCredit``. A store whose job would name a blocked SM, or would merge
-  into a job that still has to invalidate one, takes no credit and waits
-  with ``WaitSm``;
-* a blocked state per SM, which the environment sets at any time for an SM
-  with a copy or an invalidation to take and clears at any time. T3 sees it
-  through a register, one cycle late, and no invalidation is sent to a
-  blocked SM;
+* held responses, with store slots covered by the issue credits and read
+  slots taken at T3. A read slot is released after its job was freed, and a
+  store slot after the job's index is back in use, which returns its credit;
+* the issue credits, taken at T3 from the registered count only by a store
+  that is performed and held on a job. Targets carry none. An admitted store
+  that finds no credit waits with ``WaitCredit``;
+* the invalidation sender of each SM: its tokens, its link credits, and the
+  unsent invalidations of counted jobs. A store that would be held on a job
+  needs the admission of every other sharer of its line, from the registered
+  flag, or from the flag that asks for two tokens and two link credits when
+  the counted command of the previous cycle named that SM. A refused store
+  waits with ``WaitSm`` and sets the SM's ``want``. An eviction merge into a
+  counted job needs the same admission and waits with ``WaitEvictJob``. One
+  invalidation is sent per SM and edge, from a counted job when one has an
+  unsent invalidation, otherwise from an eviction job while the registered
+  lock is set and a token beyond the counted invalidations is left. The lock
+  is set for the next cycle when an eviction job has an unsent invalidation
+  to the SM, a link credit is left, and the tokens exceed the counted
+  invalidations by one more than ``want``. T3 admits no store for an SM
+  whose lock is set. At a window boundary the tokens are refilled to
+  ``BUDGET``, and ``want`` becomes true only when a store was refused for
+  the SM in the window that ended and none was admitted;
 * the shared replay queue with the replay reasons, the registered
   ``replay_waiting`` and ``evict_waiting`` flags, the arbiter mask for SMs
   whose head request matches a queued line, the issue limit that keeps free
@@ -222,12 +238,13 @@ has one frame, so every miss on the other line evicts. The model contains:
   read slot, a retired eviction job, and one cycle after a replayed request
   leaves T3 without being replayed again;
 * the hold queue, which takes ``WaitReadHold``, ``WaitEvictJob``,
-  ``WaitCredit`` and ``WaitSm``, and ``WaitOrder`` behind an entry of its
-  line. Its entries are released together by a released read slot, a retired
-  eviction job, a returned credit or a blocked bit that falls. The head
-  leaves after the shared head and only while the issue limit holds, and an
-  SM with an operation in the hold queue or on its way back from it is not
-  issued;
+  ``WaitCredit``, ``WaitSm`` and ``WaitFill``, and ``WaitOrder`` behind an
+  entry of its line. Its entries are released together by a released read
+  slot, a retired eviction job, a freed job, a credit returned while the
+  count is zero, a blocked flag that falls, a window boundary, and the
+  fill-done pass of a line that a ``WaitFill`` entry waits for. The head
+  leaves after the shared head and only while the issue limit holds. An SM is
+  not issued while ``LIVE_OPS`` of its requests are live;
 * the order compares of the microarchitecture (Replay queue): at T2 against
   the entries of both queues valid in that cycle and against T0, registered
   for T3, and at T3 against the request in T4 when that request was
@@ -235,55 +252,83 @@ has one frame, so every miss on the other line evicts. The model contains:
   T1.
 
 Each L1 is reduced to the tracked copy of each line, with its data version
-and the frame that delivered it. An invalidation drops the copy and is
-acknowledged in the same step, at any time after a job names the SM. Every
-store increments the version of its line and updates the copy of its writer.
-A response leaves the slice at T3, or when its held slot is released.
+and the frame that delivered it. The L1 takes an invalidation at any time
+after it was sent, drops its copy, and acknowledges it and returns the link
+credit in the same step. Every store increments the version of its line and
+updates the copy of its writer. A response leaves the slice at T3, or when
+its held slot is released.
 
 .. list-table::
    :header-rows: 1
 
-   * - Size
-     - ``pipeline``
-     - ``pipeline-stuck``
-     - ``pipeline-targets``
-     - ``pipeline-replays``
-   * - SMs, lines, requests per SM
-     - 2, 2, 2
-     - 2, 2, 2
-     - 2, 2, 2
-     - 2, 2, 2
-   * - Frames of the set, MSHRs
-     - 1, 1
-     - 1, 1
-     - 1, 1
-     - 1, 1
-   * - Targets per MSHR
+   * - Run
+     - Ways, lines
+     - Requests
+     - Issue credits, targets
+     - Replay entries
+     - Budget, link credits
+     - Start
+     - Environment
+   * - ``pipeline``
+     - 1, 2
+     - 2 per SM
+     - 1, 2
      - 2
+     - 1, 1
+     - Empty set
+     - None
+   * - ``pipeline-stuck``
+     - 1, 2
+     - 2 per SM
+     - 1, 2
      - 2
+     - 1, 1
+     - Empty set
+     - One SM's tokens stop being refilled
+   * - ``pipeline-targets``
+     - 1, 2
+     - 2 per SM
+     - 2, 3
+     - 2
+     - 1, 1
+     - Empty set
+     - None
+   * - ``pipeline-replays``
+     - 1, 2
+     - 2 per SM
+     - 1, 2
      - 3
+     - 1, 1
+     - Empty set
+     - None
+   * - ``pipeline-partial``
+     - 1, 2
+     - 3 in all
+     - 1, 2
      - 2
-   * - Issue credits, eviction jobs, jobs
-     - 1, 1, 2
-     - 1, 1, 2
-     - 2, 1, 3
-     - 1, 1, 2
-   * - Read slots, held responses
-     - 2, 3
-     - 2, 3
-     - 2, 4
-     - 2, 3
-   * - Shared replay entries, hold queue entries
-     - 2, 4
-     - 2, 4
-     - 2, 4
-     - 3, 4
-   * - Blocked SM
-     - One block, cleared at any time
-     - One block, never cleared
+     - 1, 1
+     - Line 0 tracked by one SM, without its store sector
      - None
+   * - ``pipeline-ways``
+     - 2, 2
+     - 3 in all
+     - 2, 2
+     - 2
+     - 2, 2
+     - Both lines tracked by one SM, which may have spent a token
      - None
+   * - ``pipeline-evictions``
+     - 1, 2
+     - 3 in all
+     - 1, 2
+     - 2
+     - 1, 1
+     - Line 0 tracked by one SM
+     - One eviction job of another set
 
+Every run has 2 SMs, 1 MSHR, 1 eviction job, 2 read slots, 4 hold queue
+entries and ``LIVE_OPS`` of 2. The job table holds the issue credits and the
+eviction jobs, and the held responses the issue credits and the read slots.
 The SMs are a scalarset, so the verifier keeps one state of each pair that
 differs only by swapping the two SMs. The read-slot offers are scaled down
 with the table. A request takes a read slot only while both are free (the
@@ -292,19 +337,26 @@ while one is free (four of sixteen). The issue limit keeps as many requests
 between T0 and T3 as there are free shared entries, so only
 ``pipeline-replays`` has three requests in flight at once.
 
-``pipeline`` and ``pipeline-stuck`` block one SM at most once in a run. The
-block is made while a store is still to be performed and the SM has a copy
-or an invalidation to take, because a block made earlier only delays
-invalidations, which the model does anyway, and changes no decision before
-that store reaches T3. In ``pipeline-stuck`` the blocked SM never recovers
-and the liveness check is replaced by the progress check below.
+``LIVE_OPS`` and the hold queue are scaled as the requests are: the design's
+``SmLiveOps`` of four per SM becomes the two requests of an SM. An SM is
+therefore never held at its port by the limit, and the check that an SM with
+a waiting request still issues its other requests is made by the assertion
+at the arbiter and the progress check of ``pipeline-stuck``.
 
-The model takes the issue credits at T3 only when a job or a target needs
-one, as the microarchitecture does, and it has the blocked state and the two
-wait reasons ``WaitCredit`` and ``WaitSm``. Its blocked state is set and
-cleared by the environment, where the RTL derives it from the tokens, the link
-credits and the invalidations of credit-holding jobs still to be sent. A miss
-chooses its victim on every pass through T2.
+A window boundary can come at any edge at which it changes a token count, a
+window record, ``want`` or the mark that the window owes stores a token. A
+boundary that changes none of them would only release the hold queue, and a
+release at any time would hide every missing wake. The three runs with
+three requests start with tracked lines, which stand for reads made earlier,
+so that the requests are left for the stores that meet them. In
+``pipeline-evictions`` the eviction job of another set can start only while
+a store of the other SM waits in the hold queue, refused for the tracking
+SM, which is when it competes with that store for the tokens. An eviction
+that could start at any time made the run too large to finish.
+
+In ``pipeline-stuck`` the tokens of one SM are no longer refilled once that
+SM has spent them, so the SM stays throttled for the rest of the run. The
+liveness check is replaced by the progress check below.
 
 .. list-table::
    :header-rows: 1
@@ -332,97 +384,125 @@ chooses its victim on every pass through T2.
    * - A resident line that is not busy and has a live job has inv pending
      - Invariant
    * - No memory read is issued for a line with a live job, and no frame is
-       refilled while a copy that it delivered is still valid
+       refilled while it has delivered a copy that is still valid and not
+       tracked in it
      - Assertions at the memory read
-   * - A fill-done pass meets no live job of its line, and a read target that
-       meets one finds a free read slot
+   * - A fill-done pass and a read target meet no live job of their line,
+       and a store target is never held on a job
      - Assertions at T3
    * - The job table, the held responses and both queues never overflow
      - Assertions
-   * - A store holds a credit only in a held slot or as an appended target
-       not yet performed, so no waiting store holds one. Every held store
-       has its credit, and the free, returning and held credits add up to
-       the issue credits
+   * - A store holds a credit only in a held slot, every held store has its
+       credit, and the free, returning and held credits add up to the issue
+       credits
      - Invariants and an assertion at release
+   * - A request in either queue holds no credit and has not been performed,
+       so no store or atomic that waits (``WaitSm``, ``WaitCredit``,
+       ``WaitFill``) holds a credit, a job or a held response
+     - Invariant
    * - A store waits with ``WaitCredit`` or ``WaitSm`` only when, on the
-       reference word and job table, it would create or merge into a job.
-       A store target that needs a job has a credit
+       reference word and job table, it would create or merge into a job, and
+       with ``WaitFill`` only when it is exposed. Stores and eviction merges
+       merge only into counted jobs
      - Assertions at T3
+   * - Every SM has at least as many tokens as unsent invalidations of
+       counted jobs
+     - Assertion after every edge
+   * - In a window that follows one in which a store was refused for an SM and
+       none was admitted, an eviction invalidation to that SM leaves it a
+       token
+     - Assertion at every eviction send
+   * - An SM with a request at its port that is not masked and fewer than
+       ``LIVE_OPS`` requests live is offered to the arbiter
+     - Assertion at every edge
    * - A busy frame is never chosen as victim, no two ways hold one line, and
        a busy frame is owned by the MSHR
      - Assertion and invariants
-   * - From every state, a state is reachable in which every request has been
-       answered and the MSHR, the job table and the held responses are empty
+   * - From every state, a state is reachable in which every request issued
+       so far has been answered and the MSHR, the job table and the held
+       responses are empty
      - Liveness
-   * - While SM b stays blocked, from every state a state is reachable in
+   * - While SM b gets no tokens, from every state a state is reachable in
        which every issued request has been answered, except those that need
        b (next paragraph)
      - Liveness in ``pipeline-stuck``
 
-A request needs the blocked SM b when a live job of its line still has to
-invalidate b, when it is a store of another SM to a line that b shares, when
-a store of its line that needs b waits in the hold queue, or when it is a read
-of a line with a live job while a read slot is held for a job that needs b. A
-request also needs b when an earlier request of its SM that needs b has not
-been performed and the two share the line, or the later one waits at the port
-because its SM has an operation in the hold queue. When the MSHR waits for a
-job that needs b, or for a read slot held for one, every request is excused,
-because a miss whose victim has sharers is left as it was.
+The liveness goal names only the requests issued so far, which is as strong
+as naming all of them, because it is checked from every state, including
+those after the last request was issued. It keeps the paths to the goal
+short, and the check fast.
 
-Cover points make sure that the runs reach the job table: a read held or
-replayed for a read slot, store jobs created at a hit and by a target, stores
-and store targets merged into a live job, eviction jobs created and merged, a
-read target held, a store job created while a freed index waits out its four
-cycles, order replays by the T2 compares and by the T3 compare with T4,
-performed order replays, a job-done pass that clears inv pending, stores and
-store targets that wait for a credit, a store that waits for a blocked SM, a
-store that takes a credit in the cycle in which an SM it names is blocked, and
-a store target whose job names a blocked SM. A cover that is never hit fails
-the run, and the verifier then skips the liveness check, so a run with a rule
-switched off must drop the covers that the rule makes unreachable. The four
-covers that need a second issue credit or a third target are checked only in
-``pipeline-targets``, the three that need a blocked SM only in ``pipeline``
-and ``pipeline-stuck``, and the cover of a store target that waits for a
-credit is dropped from ``pipeline-targets``, which has two credits and does
-not reach it.
+A request needs the throttled SM b when a job of its line still has to send
+b an invalidation, when it is a store of another SM to a line that b tracks,
+or when a hold queue entry of its line needs b. A request also needs b when
+an earlier request of its SM to the same line needs b and has not been
+performed. Every request is excused when the MSHR waits for a job that still
+has to send b an invalidation, or when every frame that is not busy holds a
+line that b tracks and that has a live job, because a miss then needs b's
+admission to merge its eviction. A request is not excused because an earlier
+request of its SM to another line waits.
+
+Cover points make sure that the runs reach the new paths and the old ones:
+a read held or replayed for a read slot, store jobs created at a hit, stores
+merged into a live job, eviction jobs created and merged, a store job
+created while a freed index waits out its four cycles, order replays by the
+T2 compares and by the T3 compare with T4, performed order replays, a
+job-done pass that clears inv pending, a store that waits for a credit, a
+store appended as a target and one performed as a target, a store that
+allocates on a resident line, each of the three kinds of exposed store and
+an exposed store performed later, a store refused for an SM and a refused
+store performed later, a store refused for the command in T4 alone, a store
+admitted for an SM named by the command in T4, a store refused during an
+eviction's turn, an eviction invalidation sent under the lock, and a request
+issued while another request of its SM waits. A cover that is never hit
+fails the run, and the verifier then skips the liveness check, so each run
+drops the covers that it cannot reach (``model/model.mk``), and a run with a
+rule switched off drops the covers that the rule makes unreachable.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * With one MSHR and one frame, the memory read of an MSHR waits for the job
-  of its victim, so at most one eviction job is live and the eviction class
-  runs out only while a freed eviction job waits out its four cycles. The
-  renewed victim choice after a ``WaitEvictJob`` replay and a miss that waits
-  for a live job of its own line need two MSHRs.
-* With one frame, a store to the second line needs the frame of the first,
-  whose eviction waits for any blocked SM that shares it. Credits held by
-  jobs that name a blocked SM can therefore stop only stores to the same
-  line, which need that SM anyway, and the model cannot show them stopping a
-  store to another line whose job names no blocked SM. That needs two
-  frames.
-* A new frame has no sharers, so an appended or allocating store never
-  meets a blocked sharer at T3, and an allocation on a resident frame with
-  other sharers, which takes a credit, is not modelled.
+  of its victim, so at most one eviction job of the set is live and the
+  eviction class runs out only while a freed eviction job waits out its four
+  cycles. The renewed victim choice after a ``WaitEvictJob`` replay and a
+  miss that waits for a live job of its own line need two MSHRs.
+* With one frame, two lines are never tracked at once, so two stores in a
+  row that name the same SM, and a store that meets an eviction of the same
+  SM's other line, need ``pipeline-ways`` or the eviction of another set in
+  ``pipeline-evictions``. ``pipeline-ways`` has two frames and two lines,
+  both resident, so nothing misses in it.
+* An eviction merge refused for budget needs the writer of a live store job
+  to be throttled itself, which takes five requests, and no run reaches it.
 * The registered offers (``alloc_ok``, ``job_ok``, ``evict_job_ok``,
   ``read_hold_ok``, ``target_hold_ok``) are replaced by the live counts with
   the thresholds above. The issue limit counts the requests in T2 and T3,
   the one replayed on that edge and the one entering T0.
-* The limit of live requests per SM and the release of ``WaitPool`` entries
-  by count are not modelled.
+* The release of ``WaitPool`` entries by count is not modelled.
+* The MSHR status that an exposed store is tested against (``read_any``,
+  ``read_sm``, ``read_many``) is taken from the MSHR as it stands, so the
+  registered status and its correction for the append of the previous
+  cycle are not modelled.
 * An unblock or a hold release makes the waiting entries ready at the edge
   of the event that causes it. The hold queue has no window after a
   release, because every release of the model comes on the edge on which a
   T3 decision that missed it is written.
-* Sending and acknowledging an invalidation are one step, so link credits,
-  tokens and the to-send and to-acknowledge sets are not told apart. The
-  blocked state stands for tokens or link credits running out and coming
-  back, and a job that still has to invalidate a blocked SM has an unsent
-  invalidation for it. Two job-done passes of one line that wait for T1
-  together are one pass.
-* An SM is blocked at most once in a run, and never both SMs at once.
+* An L1 returns its link credit with its acknowledge, and the invalidation
+  of a command can be sent one cycle earlier than in the design, which
+  changes neither the difference of tokens and counted invalidations nor
+  that of link credits and counted invalidations. Two job-done passes of one
+  line that wait for T1 together are one pass.
+* Window lengths are not modelled, and ``BUDGET`` does not change at a
+  boundary. A boundary on the edge of a send refills the tokens after it.
+* There is at most one eviction of another set in a run, only in
+  ``pipeline-evictions``, and only while a refused store waits. A store
+  that meets such an eviction on its first pass through T3 is not reached,
+  but the store that comes back after its refusal meets the same race.
 * Write-back buffer, write tracker, data banks, the pipeline freeze, victim
-  fills, modes, epochs, sectors and masks, atomics, fill errors and system
-  scope are not modelled.
+  fills, modes, epochs, masks, atomics, fill errors (and with them the
+  failed-fill mark of a ``WaitFill`` store) and system scope are not
+  modelled. A line has two sectors, the one that reads use and the one that
+  stores write, and a fill makes both valid.
 
 Results
 -------
@@ -456,35 +536,58 @@ Results
      - 86 s
      - No error
    * - ``pipeline``
-     - 2,672,177
-     - 7,314,948
-     - 186 s
-     - No error, every cover hit
+     - 1,692,571
+     - 3,374,755
+     - 173 s
+     - No error, every cover hit, liveness proved
    * - ``pipeline-stuck``
-     - 1,527,627
-     - 4,069,456
-     - 52 s
-     - No error, every cover hit
+     - 2,627,835
+     - 5,811,485
+     - 135 s
+     - No error, every cover hit, progress proved
    * - ``pipeline-targets``
-     - 1,239,811
-     - 3,254,268
-     - 91 s
-     - No error, every cover hit
+     - 1,704,793
+     - 3,400,693
+     - 195 s
+     - No error, every cover hit, liveness proved
    * - ``pipeline-replays``
-     - 1,325,387
-     - 3,443,038
-     - 85 s
-     - No error, every cover hit
+     - 1,827,281
+     - 3,590,857
+     - 188 s
+     - No error, every cover hit, liveness proved
+   * - ``pipeline-partial``
+     - 626,163
+     - 1,332,727
+     - 66 s
+     - No error, every cover hit, liveness proved
+   * - ``pipeline-ways``
+     - 237,044
+     - 956,830
+     - 38 s
+     - No error, every cover hit, liveness proved
+   * - ``pipeline-evictions``
+     - 598,846
+     - 1,295,108
+     - 58 s
+     - No error, every cover hit, liveness proved
 
 The times of the protocol runs are those of one ``make model`` run with three
 verifier threads (``--threads 3`` added to ``MODEL_RUMUR_FLAGS``) on an
 8-core machine that other jobs shared. The protocol model has not changed
-since, and those runs were not repeated. The pipeline runs were repeated
-after the change of the issue credits, one at a time with two verifier
-threads on a machine whose two cores other jobs shared, and each took
-another 35 to 45 s to generate and compile. In ``pipeline`` the liveness
-proof after the search takes most of the time. Each rule was also switched
-off in turn, in the configuration where it can be reached.
+since, and those runs were not repeated. The pipeline runs were made after
+the change of the issue credits, the admission and the port, one at a time
+with two verifier threads (``--threads 2``) at lowered priority on the same
+kind of machine, whose load from other jobs was between 6 and 18, and each
+took another 40 to 50 s to generate and compile. In the larger runs the
+liveness proof after the search takes most of the time. A first form of
+``pipeline-evictions``, in which the eviction of another set could start
+while a store of the other SM to a tracked line was not yet performed, found
+no error with 2,638,680 states but took 299 s, so the run was cut down to
+the form above.
+
+Each rule was also switched off in turn, in the configuration where it can
+be reached. The pipeline runs with a rule switched off drop every cover, so
+that only a property can fail them.
 
 .. list-table::
    :header-rows: 1
@@ -509,37 +612,101 @@ off in turn, in the configuration where it can be reached.
      - No error, with 2.6 times the states
    * - T2 compare with T0 (``RULE_T2_ORDER``)
      - ``pipeline``
-     - Fails after 49,757 states: a request is performed ahead of an older
-       request of its SM to the same line. Before the change of the issue
-       credits it failed after 97,622 states in the timing of case 5 below
+     - Fails after 40,623 states: a request is performed ahead of an older
+       request of its SM to the same line. The first version of the model
+       failed in the timing of case 5 below
    * - T3 compare with a replayed request in T4 (``RULE_T4_ORDER``)
      - ``pipeline-replays``
-     - Fails after 370,971 states, as above. Before the change of the issue
-       credits it failed after 150,583 states: SM 0 reads line A twice, one
-       cycle apart. The first read is replayed at T3 only because
-       ``replay_waiting`` is set, while the ``WaitMshr`` entry that set it has
-       just left the queue. The flag is clear in the next cycle, so the
-       second read, compared at T2 before the first was queued, allocates the
-       free MSHR and is performed first. It did not fail in ``pipeline``
+     - Fails after 161,406 states, as above. The first version of the model
+       failed as follows: SM 0 reads line A twice, one cycle apart. The first
+       read is replayed at T3 only because ``replay_waiting`` is set, while
+       the ``WaitMshr`` entry that set it has just left the queue. The flag
+       is clear in the next cycle, so the second read, compared at T2 before
+       the first was queued, allocates the free MSHR and is performed first
    * - Unblock after a replayed request leaves T3 (``RULE_ORDER_UNBLOCK``)
      - ``pipeline-replays``
-     - Reports, after the search of 912,629 states, a state from which not
-       every request can be answered. Before the change of the issue credits
-       it did not fail in ``pipeline``
-   * - A returned credit releases the hold queue (``RULE_CREDIT_RELEASE``)
+     - Reports, after the search of 1,301,373 states, a state from which not
+       every request can be answered
+   * - A credit returned while the count is zero releases the hold queue
+       (``RULE_CREDIT_RELEASE``)
      - ``pipeline-replays``
-     - Reports, after the search of 1,322,719 states, a state from which
-       not every request can be answered
-   * - A falling blocked bit releases the hold queue
+     - Reports, after the search of 1,826,843 states, a state from which not
+       every request can be answered
+   * - A falling blocked flag releases the hold queue
        (``RULE_UNBLOCKED_RELEASE``)
      - ``pipeline``
-     - Reports, after the search of 2,583,709 states, a state from which
-       not every request can be answered
+     - No error, with 1,692,571 states, and none in ``pipeline-ways``. With
+       one token per window an SM that was sent an invalidation is admitted
+       again only after a boundary, whose wake releases the store, and in
+       ``pipeline-ways`` the job-done wake comes as well. With the boundary
+       wake also switched off, ``pipeline`` reports after the search of
+       1,664,193 states a state from which not every request can be answered
+   * - A job that dies releases the hold queue (``RULE_JOB_DONE_WAKE``)
+     - ``pipeline``
+     - No error, with 1,695,065 states. With one token and one link credit the
+       falling blocked flag, the boundary and the other wakes release every
+       store that a dying job would
+   * - The flag that asks for two tokens and two link credits for an SM
+       named by the counted command in T4 (``RULE_T4_ADMIT``)
+     - ``pipeline-ways``
+     - Fails after 10,194 states on the token check: SM 0 tracks both lines
+       and has one token left, SM 1 stores to both in consecutive cycles, and
+       the second store is admitted on the token that the first one counts
+       on
+   * - Evictions send only under the registered lock (``RULE_EVICT_LOCK``)
+     - ``pipeline-evictions``
+     - Fails after 44,396 states on the assertion at the eviction send,
+       because without the lock the token kept for refused stores goes too.
+       With that assertion removed, it fails after 47,133 states on the
+       token check: SM 1's store to line B, refused for SM 0, is released at
+       a window boundary and admitted in the cycle in which an eviction of
+       another set is sent to SM 0 with the same token
+   * - ``want`` leaves a token to refused stores (``RULE_STORE_WANT``)
+     - ``pipeline-evictions``
+     - Fails after 46,291 states on the assertion at the eviction send: SM
+       0's store to line B is refused for SM 1 in the last cycle of a
+       window, and in the next window an eviction of another set takes SM
+       1's only token
+   * - The fill-done pass of its line releases a ``WaitFill`` entry
+       (``RULE_FILL_END_WAKE``)
+     - ``pipeline``
+     - Reports, after the search of 1,720,725 states, a state from which
+       not every request can be answered: SM 1's store to line B meets the
+       miss of SM 0's read of B and waits for the fill, and no other wake
+       comes after the fill
+   * - A window boundary releases the hold queue (``RULE_BOUNDARY_WAKE``)
+     - ``pipeline-ways``
+     - No error, with 236,216 states. A store refused for the command in T4
+       alone, in the cycle of a boundary that refills its SM, sees no
+       falling edge of the blocked flag, but the job of that command dies
+       later and its ``job_done`` releases the store. With the job-done wake
+       also switched off, the run reports after the search of 238,180 states
+       a state from which not every request can be answered. With one token
+       and one link credit, as in the other runs, such a store always sees
+       the flag of its SM fall later
+   * - An SM with a waiting request is still issued (``RULE_PORT_LIVE``
+       switched off skips such an SM, as before the change)
+     - ``pipeline-stuck``
+     - Fails after 29,893 states on the assertion at the arbiter. With that
+       assertion removed, the progress check reports, after the search of
+       2,610,975 states, a state from which SM 0's read of line B is never
+       answered: SM 0's store to line A meets SM 1's read miss of A and waits
+       for the fill, after which it waits for SM 1, whose tokens are no
+       longer refilled, and the read waits at the port behind it
 
 The liveness checks of the model before the change of the issue credits were
 also shown to fail. With the unblock of a freed MSHR removed, ``pipeline``
 reported a state from which not every request can be answered. That was not
 repeated.
+
+Case 7 below was found by a one-off form of ``pipeline-evictions`` with
+``BUDGET`` = 2, two link credits, two eviction jobs, up to three evictions of
+other sets, one request and a start in which the tracking SM may have spent
+its tokens. It fails after 360 states on the assertion at the eviction send.
+With ``SEND_KEEPS_WANT`` set, the same run finds no error and proves
+liveness, with 25,622 states. A form with two requests, in which the
+evictions could start while a store was not yet performed, did not finish
+within 300 s, so the changed send is checked only with one request.
 
 Counterexamples
 ---------------
@@ -622,6 +789,22 @@ Counterexamples
        which T1 accepts the request in T0. The second read is then in T2 with
        the first in T0, and the T2 compare with T0 replays it. Two requests
        cannot travel one stage apart between T0 and T2.
+   * - 7. Pipeline, in a one-off run of ``pipeline-evictions`` with
+       ``BUDGET`` = 2, two link credits, two eviction jobs, up to three
+       evictions of other sets and one request, from a start in which SM 0
+       has spent both its tokens. SM 1 stores to line A, which SM 0 tracks,
+       and is refused in the last cycle of the window, so the next window
+       owes stores a token of SM 0. In it two evictions of other sets wait to
+       invalidate SM 0. The first takes the lock with two tokens and is sent.
+       The lock for the next cycle was computed from the tokens before that
+       send, so it stays set, and the second eviction is sent with the last
+       token.
+     - Evictions spend every token of a window that owes stores one, and the
+       store is refused again. While two eviction invalidations to the SM
+       come in every window, stores to its lines are never admitted.
+     - Not settled yet. With the eviction send asking for ``1 + want_k``
+       tokens beyond the counted invalidations, as its lock does
+       (``SEND_KEEPS_WANT``), the same run passes, with liveness.
 
 Decisions made in the models
 ----------------------------
@@ -638,10 +821,9 @@ stated in the interface specification or the microarchitecture document.
   line carries the victim-fill hint, but the sector stays valid in the L2,
   so that no target bounces.
 * A read target that meets a live job on its line waits for the job like a
-  read at T3, and is delivered untracked while inv pending is set.
-* A store or atomic target that needs a new job waits until a job entry is
-  free. The design reserves that entry with the issue credit, so it never
-  waits there.
+  read at T3, and is delivered untracked while inv pending is set. In the
+  pipeline model no target meets a live job, because no store that could
+  need one is queued on a miss (assertions at T3).
 * A held store slot is released, and its credit returned, when its job's
   index is back in use, and an eviction job counts against its class until
   then, as in the RTL. Otherwise a credit taken at T3 in the cycle after its
@@ -651,19 +833,21 @@ stated in the interface specification or the microarchitecture document.
   the queue on the next edge.
 * ``replay_waiting`` and ``evict_waiting`` show the queue as it was in the
   previous cycle.
-* A store takes its issue credit at T3 when it creates or merges into a job
-  or is appended to the open MSHR, and returns it when its held slot is
-  released or when it is performed as a target without a job. An
-  allocating store takes none, because its line has no other sharer.
-* A store that waits for a blocked SM holds back every later request to its
-  line from every SM, through the order compare, so reads of the line wait
-  as they would for the job the store would have made.
-* A store that T3 sends to wait for an SM whose blocked bit falls in the
+* A store takes its issue credit at T3 only when it is performed and held on
+  a job, and returns it when its held slot is released.
+* A store that waits for an SM or for a fill holds back every later request
+  to its line from every SM, through the order compare, so reads of the line
+  wait as they would for the job the store would have made.
+* A store that T3 sends to wait for an SM whose blocked flag falls in the
   same cycle is released on that edge and decides again.
-* An appended store takes its credit before the fill-done pass can add
-  sharers ahead of it, and it is never sent back, so it can hold a credit
-  for a job that names a blocked SM. The runs reach this case, which adds
-  to the stores that take a credit in the cycle in which an SM is blocked.
+* T3 reports on ``refused_o`` the SMs that a refused eviction merge could
+  not get, as for a store, so such a refusal also sets ``want``. An admitted
+  eviction merge counts as a store admitted for the SMs that it names.
+* On the edge of a window boundary, the tokens are refilled after the send
+  of that edge, and the T3 decision of that edge belongs to the window that
+  ends.
+* The invalidations of counted jobs to one SM are sent from the lowest job
+  index first.
 * The L1 compares a hinted response's epoch with the current one when the
   response arrives, and installs it untracked when it is two or more
   advances old.
@@ -721,6 +905,13 @@ Each case above becomes a top-level test.
        load after an acquire returns the store. The first request must have
        been accepted at every offset from 4 cycles before to 3 cycles after
        the last beat. Whether it was replayed cannot be seen at the ports
+   * - Evictions of two sets against a refused store
+       (``model_ce7_owed_token``)
+     - Case 7 at the top level: ``BUDGET`` = 2 and a short window. SM 0
+       tracks line A, and SM 1 stores to A while misses in two other sets
+       evict lines that SM 0 tracks, two in each window, their invalidations
+       sent in consecutive cycles
+     - SM 1's store is admitted in the window after its first refusal
 
 Relation to the RTL
 -------------------
@@ -732,8 +923,12 @@ line, and every replay carries its reason. T1 has no register, and the order
 compares are placed as in the RTL (Replay queue). With them the model finds
 no counterexample, and it needs no compare that the microarchitecture does
 not state. Like the RTL, it has a shared queue and a hold queue, and it takes
-the issue credit at T3. The RTL also wakes the hold queue when a job dies,
-which the model leaves out.
+the issue credit at T3. The model follows the microarchitecture with the
+change of the issue credits to stores held on a job, the exposed stores, the
+admission of every SM that a store must invalidate, the lock and ``want`` of
+eviction sends, and a port that is held back only by the live count. It
+wakes the hold queue on every wake that the design lists, a job that dies
+included.
 
 SM L1 pipeline model
 --------------------

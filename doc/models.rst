@@ -706,7 +706,11 @@ its tokens. It fails after 360 states on the assertion at the eviction send.
 With ``SEND_KEEPS_WANT`` set, the same run finds no error and proves
 liveness, with 25,622 states. A form with two requests, in which the
 evictions could start while a store was not yet performed, did not finish
-within 300 s, so the changed send is checked only with one request.
+within 300 s, so the changed send is checked only with one request. The
+model computes the lock from the tokens before the send of the cycle, where
+the RTL computes it from the tokens after that send, so in the RTL an
+eviction sent under the lock always leaves the token owed to stores, as
+``SEND_KEEPS_WANT`` does (see Relation to the RTL).
 
 Counterexamples
 ---------------
@@ -802,9 +806,10 @@ Counterexamples
      - Evictions spend every token of a window that owes stores one, and the
        store is refused again. While two eviction invalidations to the SM
        come in every window, stores to its lines are never admitted.
-     - Not settled yet. With the eviction send asking for ``1 + want_k``
-       tokens beyond the counted invalidations, as its lock does
-       (``SEND_KEEPS_WANT``), the same run passes, with liveness.
+     - The RTL computes the lock of the next cycle after the send of the
+       present one, so the second eviction finds no lock. The model's form
+       with ``SEND_KEEPS_WANT`` passes, with liveness, and
+       ``model_ce7_owed_token`` checks the case at the ports.
 
 Decisions made in the models
 ----------------------------
@@ -928,7 +933,13 @@ change of the issue credits to stores held on a job, the exposed stores, the
 admission of every SM that a store must invalidate, the lock and ``want`` of
 eviction sends, and a port that is held back only by the live count. It
 wakes the hold queue on every wake that the design lists, a job that dies
-included.
+included. Its sender keeps an earlier form of the lock than the RTL: the lock
+is computed from the tokens before the send of the cycle, and while it is set
+no store is admitted for the SM. The RTL computes the lock after that send and
+admits stores beyond the one token and link credit that the lock keeps (see
+the design document, Invalidations and budgets). The model does not check
+that form, nor the registered timing of the read fields of the MSHR status,
+fill errors, or a window of a given length.
 
 SM L1 pipeline model
 --------------------

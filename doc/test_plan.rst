@@ -402,6 +402,20 @@ Tests
        return the store in ce5 and the line as filled in ce6, and a load
        after an acquire must return the store
      - Ordering
+   * - ``model_ce7_owed_token``
+     - A case found by a model of the slice: ``BUDGET`` 2 and a 64-cycle
+       window. SM 0 tracks A and every line of two sets, into which other
+       SMs miss at system scope without pause, and SM 0 reads each new line
+       after its fill, so that evictions of SM 0's lines wait at every
+       boundary. In three rounds SM 1 stores to A once the evictions have
+       spent both tokens of a window. The store must be answered before the
+       end of the second window after that one, and after SM 0's
+       acknowledge of A. A miss of the stream must be answered in every
+       three consecutive windows, and SM 0 must receive eviction
+       invalidations in at least 10 windows. In at least one round, at the
+       start of the owing window, the misses that have waited without an AR
+       must show two or more eviction invalidations still waiting for SM 0
+     - Budget (token owed to stores)
    * - ``review_r16_read_waits_for_job``
      - ``BUDGET`` 1 holds SM 0's store to X, which SM 1 tracks, until SM 1's
        next window, while SM 2 reads X. SM 1 acknowledges the invalidation

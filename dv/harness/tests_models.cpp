@@ -468,3 +468,236 @@ BXW_TEST(model_ce6_younger_at_t1) {
   same_line_pair_at_fill(tb, false, {0, 1, 2, 3}, "ce6");
   finish(tb);
 }
+
+namespace {
+
+constexpr uint32_t kOwedWindow = 64;
+constexpr uint32_t kOwedBudget = 2;
+constexpr uint32_t kOwedSets[] = {130, 131};
+constexpr uint32_t kOwedStoreSet = 132;
+constexpr int kOwedRounds = 3;
+constexpr int kOwedSlotsPerSm = 2;
+constexpr uint64_t kOwedWarmup = 3;
+constexpr uint64_t kOwedMinWindows = 14;
+constexpr uint64_t kOwedSteadyWindows = 10;
+
+// The store is issued once both tokens of its window are gone, and early enough that it reaches the tag
+// pipe well before the window ends.
+constexpr uint64_t kOwedLatestOffset = 40;
+
+// A miss accepted this long before a boundary has chosen its victim, and one whose victim needs no
+// invalidation has sent its AR by then.
+constexpr uint64_t kOwedPipe = 24;
+
+// An eviction invalidation received this long before a boundary has been acknowledged, and its miss has
+// sent its AR.
+constexpr uint64_t kOwedResolve = 40;
+
+// one stream place: another sm misses at system scope, so the new line has no sharer until sm0 reads it
+struct OwedSlot {
+  int sm = 0;
+  uint64_t line = 0;
+  TrackerPtr miss;
+  TrackerPtr reread;
+};
+
+struct OwedMiss {
+  uint64_t line;
+  TrackerPtr done;
+};
+
+struct OwedRound {
+  TrackerPtr store = tracker();
+  uint64_t issued = 0;
+};
+
+}  // namespace
+
+// BUDGET 2 and a 64-cycle window. SM 0 tracks A and every line of two sets, into which other SMs miss without
+// pause, so two evictions of SM 0's lines wait at every boundary. SM 1 stores to A after the evictions have
+// taken both tokens of a window, and the next window owes it a token.
+BXW_TEST(model_ce7_owed_token) {
+  const char* name = "ce7";
+  const int owner = 0;
+  const int writer = 1;
+  const int stream_sms = std::min(8, kCfg.num_sm - 2);
+  boot(tb);
+  for (int sm = 0; sm < kCfg.num_sm; sm++) tb.l1[sm]->settings.caching = false;
+  tb.mem.settings.ar_ready = 1.0;
+
+  // sm0 tracks A and both sets whole
+  uint64_t a = tb.fresh_line(kOwedStoreSet);
+  std::vector<uint64_t> lines{a};
+  for (uint32_t set : kOwedSets)
+    for (int way = 0; way < kCfg.ways; way++) lines.push_back(tb.fresh_line(set));
+  for (uint64_t line : lines) expect_tracked(do_load(tb, owner, line * kLineBytes), name);
+  tb.drain();
+  ack_delay(tb, owner, 4);
+  uint64_t start = throttle(tb, kOwedBudget, kOwedWindow);
+  auto window_of = [&](uint64_t cycle) { return (cycle - start) / kOwedWindow; };
+  auto window_start = [&](uint64_t window) { return start + window * kOwedWindow; };
+
+  // the miss stream
+  std::vector<OwedSlot> slots;
+  for (int sm = 0; sm < stream_sms; sm++)
+    for (int k = 0; k < kOwedSlotsPerSm; k++) slots.push_back({2 + sm, 0, nullptr, nullptr});
+  std::vector<OwedMiss> misses;
+  std::vector<TrackerPtr> rereads;
+  bool streaming = true;
+  size_t next_set = 0;
+  tb.hooks.push_back([&] {
+    for (OwedSlot& slot : slots) {
+      if (slot.miss && !slot.miss->done) continue;
+      if (slot.miss && !slot.reread) {
+        if (!streaming || !tb.l1[owner]->can_issue()) continue;
+        slot.reread = tracker();
+        rereads.push_back(slot.reread);
+        tb.l1[owner]->load(slot.line * kLineBytes, kScopeGpu, handler_of(slot.reread));
+        continue;
+      }
+      if (slot.reread && !slot.reread->done) continue;
+      if (!streaming || !tb.l1[slot.sm]->can_issue()) continue;
+      slot.line = tb.fresh_line(kOwedSets[next_set++ % 2]);
+      slot.miss = tracker();
+      slot.reread = nullptr;
+      misses.push_back({slot.line, slot.miss});
+      tb.l1[slot.sm]->load(slot.line * kLineBytes, kScopeSystem, handler_of(slot.miss));
+    }
+  });
+  uint64_t stream_start = tb.cycle;
+  tb.run(kOwedWarmup * kOwedWindow);
+
+  // sm1 stores to A once sm0's tokens of the window are spent
+  auto received_in = [&](uint64_t from, uint64_t to, bool store) {
+    int count = 0;
+    for (const L1::Event& event : tb.l1[owner]->received)
+      if (event.cycle >= from && event.cycle < to && (event.line == a) == store) count++;
+    return count;
+  };
+  std::vector<OwedRound> rounds(kOwedRounds);
+  int issued = 0;
+  for (OwedRound& round : rounds) {
+    if (issued) {
+      tb.run(2 * kOwedWindow);
+      if (!expect_tracked(do_load(tb, owner, a * kLineBytes), name)) break;
+    }
+    bool armed = tb.run_until(
+        [&] {
+          uint64_t from = window_start(window_of(tb.cycle));
+          return tb.cycle - from <= kOwedLatestOffset &&
+                 received_in(from, tb.cycle + 1, false) + received_in(from, tb.cycle + 1, true) >=
+                     static_cast<int>(kOwedBudget);
+        },
+        10 * kOwedWindow, "the evictions to spend sm0's tokens");
+    if (!armed) {
+      ERROR("%s: no window had both of sm0's tokens spent early, so the case was not reached", name);
+      break;
+    }
+    round.issued = tb.cycle;
+    issued++;
+    tb.l1[writer]->store(a * kLineBytes, 0xffffffffu, random_sector(tb.rng), kScopeGpu, handler_of(round.store));
+    if (!tb.run_until([&] { return round.store->done; }, 8 * kOwedWindow, "sm1's store to A")) break;
+  }
+  uint64_t stream_end = std::max(tb.cycle, stream_start + kOwedMinWindows * kOwedWindow);
+  tb.run(stream_end - tb.cycle);
+  streaming = false;
+
+  // everything is answered once the budget is lifted
+  write_budget_register(tb, reg::kBudget, 256);
+  write_budget_register(tb, reg::kWindow, 256);
+  tb.run_until(
+      [&] {
+        for (const OwedRound& round : rounds)
+          if (round.issued && !round.store->done) return false;
+        for (const OwedMiss& miss : misses)
+          if (!miss.done->done) return false;
+        for (const TrackerPtr& reread : rereads)
+          if (!reread->done) return false;
+        return true;
+      },
+      40000, "the stores, misses and reads of the stream");
+  tb.hooks.pop_back();
+
+  // sm0's invalidations per window, as evictions/stores
+  uint64_t first = window_of(stream_start) + 1;
+  uint64_t last = window_of(stream_end) - 1;
+  std::string per_window;
+  uint64_t eviction_windows = 0;
+  for (uint64_t w = first; w <= last; w++) {
+    int evictions = received_in(window_start(w), window_start(w + 1), false);
+    int stores = received_in(window_start(w), window_start(w + 1), true);
+    per_window += " " + std::to_string(evictions) + "/" + std::to_string(stores);
+    eviction_windows += evictions > 0;
+  }
+  INFO("%s: sm0 invalidations per window (evictions/stores), windows %llu to %llu:%s", name,
+       (unsigned long long)first, (unsigned long long)last, per_window.c_str());
+  if (eviction_windows < kOwedSteadyWindows)
+    ERROR("%s: sm0 received eviction invalidations in %llu windows, fewer than %llu", name,
+          (unsigned long long)eviction_windows, (unsigned long long)kOwedSteadyWindows);
+
+  // misses answered in every three windows
+  std::vector<int> answered(last + 2, 0);
+  for (const OwedMiss& miss : misses)
+    if (miss.done->done && window_of(miss.done->result.first_valid) <= last)
+      answered[window_of(miss.done->result.first_valid)]++;
+  for (uint64_t w = first; w + 2 <= last; w++)
+    if (!answered[w] && !answered[w + 1] && !answered[w + 2])
+      ERROR("%s: no miss of the stream was answered in windows %llu to %llu", name, (unsigned long long)w,
+            (unsigned long long)(w + 2));
+
+  // A lower bound on the evictions waiting for sm0 at a boundary, from the ports. Every miss that has waited
+  // past the pipe without an AR holds an eviction job or waits for one, and while any waits every eviction
+  // job is taken. Jobs whose invalidation was received shortly before are taken off.
+  auto waiting_evictions = [&](uint64_t boundary) {
+    int waiting = 0;
+    for (const OwedMiss& miss : misses) {
+      if (!miss.done->done || miss.done->result.accept + kOwedPipe > boundary) continue;
+      uint64_t ar = tb.mem.first_ar(miss.line, miss.done->result.accept);
+      if (!ar || ar >= boundary) waiting++;
+    }
+    return std::min(waiting, kCfg.evict_jobs) - received_in(boundary - kOwedResolve, boundary, false);
+  };
+
+  int reached = 0;
+  for (size_t r = 0; r < rounds.size(); r++) {
+    const OwedRound& round = rounds[r];
+    if (!round.issued) continue;
+    if (!round.store->done) {
+      ERROR("%s: round %zu: sm1's store to A issued @%llu was never answered", name, r,
+            (unsigned long long)round.issued);
+      continue;
+    }
+    const Completion& result = round.store->result;
+    uint64_t refused = window_of(result.accept);
+    uint64_t owing = window_start(refused + 1);
+    uint64_t deadline = window_start(refused + 3);
+    int spent = received_in(window_start(refused), result.accept, false) +
+                received_in(window_start(refused), result.accept, true);
+    int ready = waiting_evictions(owing);
+    uint64_t ack = tb.l1[owner]->ack_cycle(a, result.accept);
+    INFO("%s: round %zu: store accepted @%llu (window %llu, %d tokens spent before it), answered @%llu, "
+         "sm0 acknowledged A @%llu, at least %d evictions waiting at the owing boundary @%llu, "
+         "sm0 invalidations in the owing window %d/%d",
+         name, r, (unsigned long long)result.accept, (unsigned long long)refused, spent,
+         (unsigned long long)result.first_valid, (unsigned long long)ack, ready, (unsigned long long)owing,
+         received_in(owing, owing + kOwedWindow, false), received_in(owing, owing + kOwedWindow, true));
+    if (result.status != kStatusOk) ERROR("%s: round %zu: the store got %s", name, r, status_name(result.status));
+    if (spent >= static_cast<int>(kOwedBudget) && ready >= 2) reached++;
+    if (result.first_valid >= deadline)
+      ERROR("%s: round %zu: the store refused in window %llu was answered @%llu, after the end of window %llu "
+            "@%llu",
+            name, r, (unsigned long long)refused, (unsigned long long)result.first_valid,
+            (unsigned long long)(refused + 2), (unsigned long long)deadline);
+    if (!ack || ack >= result.first_valid)
+      ERROR("%s: round %zu: the store was answered @%llu, sm0's acknowledge of A %s", name, r,
+            (unsigned long long)result.first_valid, ack ? ("@" + std::to_string(ack)).c_str() : "never seen");
+  }
+  tb.report("ce7 rounds refused with two evictions waiting", reached);
+  if (!reached)
+    ERROR("%s: in no round was the store refused with sm0's tokens spent and two evictions waiting at the owing "
+          "boundary",
+          name);
+
+  for (int sm = 0; sm < kCfg.num_sm; sm++) tb.l1[sm]->settings = L1Settings();
+  finish(tb);
+}

@@ -10,7 +10,8 @@ found by a top-level test that hung. A code review of release 1.0 added R29 and
 R30. R31 was found in release 1.0.1 by a test at the ports, and a review of
 its fix, the issue credit taken at T3 with a wait for a throttled SM, added
 R32 to R38. A review of the plan that let stores wait for a throttled SM
-without holding shared capacity, and keep their SMs issuing, added R39 to R50.
+without holding shared capacity, and keep their SMs issuing, added R39 to R50,
+and the pipeline model of that plan added R51.
 Every case below held for the plan or the design in which it was found. The last column names the test or run that
 covers it. A case whose fix is not complete keeps its failing test in the
 suite, listed as a known issue.
@@ -512,6 +513,19 @@ suite, listed as a known issue.
      - None. The refusal does not tell the reason, and the eviction waits for
        one more window at most.
      - None
+   * - R51
+     - ``BUDGET`` = 2. A store was refused in a window in which none was
+       admitted, so the next window owes stores a token. Two eviction
+       invalidations wait. The first is sent under the lock, and a lock
+       computed from the tokens before that send stays set, so the second
+       takes the last token. With two evictions in every window the store is
+       never admitted.
+     - Hang (store not answered)
+     - The lock of the next cycle is computed from the tokens after the send
+       of the present one, so an eviction sent under the lock always leaves
+       the token owed to stores.
+     - ``model_ce7_owed_token``, the pipeline model (``SEND_KEEPS_WANT``),
+       the back-invalidation unit testbench (alternation at ``BUDGET`` 2)
 
 SM L1
 -----

@@ -251,9 +251,9 @@ invalidations outstanding. It takes the credit when it is performed and gives
 it back when its held response is released. A store or atomic queued on a miss
 needs no credit, because when it is performed no other SM shares its line. A
 waiting store or atomic holds no credit, invalidation job, held response or
-miss, and tries again when an SM stops being throttled, at a window boundary,
-when a job completes, when a credit comes back while none was free, and when
-the fill that it waits for ends.
+miss, and tries again when an SM that it waits for can take an invalidation
+again, when a credit comes back while none was free, and when the fill that it
+waits for ends.
 
 While ``LOW_MARK`` is at least 1 and the set of every miss holds a line
 without sharers or invalidations outstanding that is not waiting for a fill,
@@ -499,6 +499,8 @@ invalidate can take the invalidation in the current window: the SM's tokens
 left and its link credits must each exceed the invalidations that stores and
 atomics already admitted still have to send to it. Otherwise the SM is
 throttled for it, and the store or atomic waits as described under Requests.
+While stores or atomics wait for an SM, later ones that need the same SM wait
+behind them, so the waiting ones are admitted first, oldest first.
 A system-scope atomic that removes a line with sharers, and an eviction that
 adds sharers to the job of a store, are admitted in the same way.
 

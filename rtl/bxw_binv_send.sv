@@ -234,9 +234,11 @@ module bxw_binv_send
     assign token = started_q ? token_q : budget_i;
     assign token_base = SpareWidth'(token_q) - SpareWidth'(count_q);
     assign send_counted = counted_any && credit_q != '0 && token_q != '0;
-    assign send_evict = !counted_any && evict_any && lock_q &&
-        at_least(SpareWidth'(token_q), 1, 2'(queued_i[sm])) &&
-        at_least(SpareWidth'(credit_q), 1, 2'(queued_i[sm]));
+    assign send_evict = !counted_any && evict_any && lock_q && at_least(
+        SpareWidth'(token_q), 1, 2'(queued_i[sm])
+    ) && at_least(
+        SpareWidth'(credit_q), 1, 2'(queued_i[sm])
+    );
     assign send[sm] = send_counted || send_evict;
     assign sent_o[sm] = send[sm] ? grant : '0;
     assign low[sm] = token < low_mark_i;
@@ -287,8 +289,11 @@ module bxw_binv_send
 
     // next tokens and link credits, less the counted invalidations, against one to three
     for (genvar need = 1; need <= 3; need++) begin : gen_free
-      assign tokens_free[need] = refill ? at_least(refill_base, need - 1, refill_offset) :
-          at_least(token_base, need, token_offset);
+      assign tokens_free[need] = refill ? at_least(
+          refill_base, need - 1, refill_offset
+      ) : at_least(
+          token_base, need, token_offset
+      );
       assign links_free[need] = at_least(credit_base, need, token_offset);
     end
 

@@ -1329,30 +1329,33 @@ and the README.
      - Small
    * - Lines
      - at least 90%
-     - 100.0% (1,403 of 1,403)
-     - 100.0% (1,403 of 1,403)
+     - 99.9% (1,450 of 1,452)
+     - 99.9% (1,450 of 1,452)
    * - Branches
      - at least 90%
-     - 99.1% (1,153 of 1,163)
-     - 99.2% (1,156 of 1,165)
+     - 99.0% (1,236 of 1,248)
+     - 99.3% (1,241 of 1,250)
    * - Cover points reached
      - every point, or listed
      - 35 of 36
      - 36 of 36
 
-The missed branches are one or two arms each in ``bxw_data``,
+The two missed lines, in both builds, are the arms for the offsets 0 and 1 of
+the function ``at_least`` in ``bxw_binv_send``, which the report counts
+apart from its calls. The missed branches are those two arms and one or two
+arms each in ``bxw_data``,
 ``bxw_ingress`` (the small build, whose one group never moves the credit
 ranks), ``bxw_ingress_replay`` (the pointer wrap, which the hold queue of 32
 and 128 entries never reaches, and the limit of kept pool wakes),
 ``bxw_mem_atomic``, ``bxw_mshr_system``, ``bxw_mshr_targets``,
-``bxw_mshr_wb_buffer``, ``bxw_tagpipe_decide`` and ``bxw_fifo``, and the
+``bxw_mshr_wb_buffer``, ``bxw_tagpipe_decide`` (in the large build, the wait
+for an issue credit, which 24 credits never run out of in its tests, and a
+system-scope store without a write-through entry) and ``bxw_fifo``, and the
 report lists them with ``DV_COVER_ARGS=--missed N``.
 ``cp_evict_sm_out_of_credits`` is reached in the small build only.
-``cp_job_done_line_live`` is reached only by ``job_done_line_live``, three
-times in each build, since the job command into the job table was registered
-one cycle later. Over both builds, 428 points of assertion code, 80 of
-elaboration-only functions and 14 of a Verilator fault
-are excluded.
+``cp_job_done_line_live`` is reached three times in the large build and four
+times in the small one. Over both builds, 538 points of assertion code, 80 of
+elaboration-only functions and 16 of a Verilator fault are excluded.
 
 Limits
 ------

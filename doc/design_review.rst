@@ -198,10 +198,10 @@ suite, listed as a known issue.
        (four since R29).
        Only a released read slot or a freed eviction job opens it, and it
        does not count against the issue of new requests. An SM with a
-       waiting request issues no further request until it has left. R29
-       sizes the queue for the requests that an SM sent before its first one
-       began to wait. The interface specification bounds the other ports at
-       0.90 of their unthrottled rate.
+       waiting request issued no further request until it had left; since
+       R37 it goes on until four of its requests are live. R29 sizes the
+       queue for the live requests of an SM. The interface specification
+       bounds the other ports at 0.90 of their unthrottled rate.
      - ``review_r23_throttled_readers``, ``throttled_sm_isolation``,
        ``hold_queue_bound``
    * - R24
@@ -368,7 +368,8 @@ suite, listed as a known issue.
      - Performance
      - Every wake releases every entry of the hold queue, which decides again
        at T3, as for the read and eviction waits before. Waiters that are
-       woken in vain cost a pass each.
+       woken in vain cost a pass each, and R44 limits the wakes to those that
+       a queued entry can use.
      - ``hold_queue_bound``, ``throttled_sm_store_mix``
    * - R37
      - An SM whose store waits for a throttled SM has its port held until

@@ -243,7 +243,8 @@ other lines. Requests wait when they are:
   queued; the slice fetches the missing sector when no miss of the line is
   pending, and the store or atomic waits for the fill to end instead of being
   queued on the miss;
-* the later requests of the same lines, from any SM.
+* the later requests of the same lines: from any SM behind a waiting read or
+  miss, and from the same SM behind a waiting store or atomic.
 
 A store or atomic needs an issue credit only when it is performed and held for
 invalidations, that is when its line has sharers other than the writer or

@@ -28,7 +28,6 @@ module bxw_binv
     output job_status_t                  job_status_o,
     input  logic        [JobIdWidth-1:0] victim_status_index_i,
     output job_status_t                  victim_status_o,
-    output logic                         victim_counted_o,
 
     // free entries offered to t3
     output logic                      job_ok_o,
@@ -293,8 +292,6 @@ module bxw_binv
     victim_status_o.live = 32'(victim_status_index_i) < Jobs &&
         (live[victim_index] || victim_created);
     victim_status_o.line = line_q[victim_index];
-    victim_counted_o = victim_status_o.live &&
-        (victim_created ? command_counted_q : counted_q[victim_index]);
   end
 
   // The sms that the registered command adds, and whether they count against the tokens of
@@ -703,6 +700,13 @@ module bxw_binv
       arriving_merge && (job_cmd_i.counted || job_cmd_i.sms[NumSm-1:0] != '0) |->
       job_cmd_i.counted == arriving_counted)
   else $error("bxw_binv: merge into job %0d changes its class", $sampled(job_cmd_i.index));
+
+  // an eviction or a line removal adds sms only to a store or removal job, which is counted
+  a_unheld_merge_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arriving_merge && !job_cmd_i.hold && job_cmd_i.sms[NumSm-1:0] != '0 |->
+      job_cmd_i.counted && arriving_counted)
+  else $error("bxw_binv: merge into job %0d, which is not counted", $sampled(job_cmd_i.index));
 
   a_merge_live_same_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

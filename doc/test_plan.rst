@@ -931,6 +931,18 @@ Tests
        jobs are done, a read of X must go tracked and the next store must
        wait for its acknowledge
      - Invalidations (line state); R18; ``cp_job_done_line_live``
+   * - ``system_atomic_joins_store_job``
+     - SM 0 shares M with SM 1 and L with SM 2, in different sets, and stores
+       to M and 5 cycles later to L. SM 1 acknowledges after 150 cycles and
+       SM 2 after 1,500. 20 cycles after the store to M is answered, SM 3
+       sends a system-scope 32-bit add to sector 2 of L, which must be
+       accepted while the job of L waits for SM 2. The removal of L must
+       invalidate SM 0 under that job, the AXI atomic must follow SM 0's
+       acknowledge and the write-back of the stored sector, and the atomic
+       must return the old word after SM 2's acknowledge. SM 0 and SM 2 get
+       one invalidation of L each and SM 1 one of M. Later reads of L must
+       miss and return the store and the sum
+     - System-scope atomics; Invalidations (jobs)
 
 Measurements
 ------------

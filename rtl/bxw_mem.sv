@@ -230,10 +230,11 @@ module bxw_mem
   logic r_atomic;
   logic r_push;
 
-  // rready follows the id of the beat, so an atomic beat never waits behind fills
+  // rready follows the id of the beat, so an atomic beat never waits behind fills. The takes
+  // are decoded beside rready rather than from it, so that its net drives the port alone.
   assign r_atomic = axi_rid_i >= AtomicIdBase;
   assign axi_rready_o = live_q && (r_atomic || !r_full);
-  assign r_push = axi_rvalid_i && axi_rready_o && !r_atomic;
+  assign r_push = axi_rvalid_i && live_q && !r_atomic && !r_full;
 
   // verilator lint_off PINCONNECTEMPTY
   bxw_fifo #(
@@ -275,7 +276,7 @@ module bxw_mem
   logic [AxiDataWidth-1:0] atomic_w_data;
   logic [AxiStrbWidth-1:0] atomic_w_strb;
 
-  assign r_atomic_take = axi_rvalid_i && axi_rready_o && r_atomic;
+  assign r_atomic_take = axi_rvalid_i && live_q && r_atomic;
   assign b_atomic = axi_bid_i >= AtomicIdBase;
   assign b_atomic_take = axi_bvalid_i && axi_bready_o && b_atomic;
 

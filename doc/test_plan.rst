@@ -860,6 +860,19 @@ Tests
        W ready 40% of the time. Every request must be answered
      - Requests that meet (credits or budget exhausted, response port held
        not ready, AXI back-pressure)
+   * - ``random_sys_atomics_late_acks``
+     - Eight SMs send reads, masked stores and atomics of every operation
+       and size, about half of the atomics at system scope, to four lines in
+       different sets, at most four requests outstanding per SM. Each SM holds
+       its acknowledges for a random time up to 20, 60, 200, 600, 1,200 or
+       2,000 cycles (at least a third of it), and one SM draws a new bound
+       every 300 to 1,500 cycles. At least 15 system-scope atomics must be
+       accepted while a store to their line is unanswered and an invalidation
+       of the line received after that store's acceptance is still
+       unacknowledged. The run fails when no response comes for 20,000
+       cycles
+     - System-scope atomics (line removal meeting a store's job); Link
+       credits (late acknowledges)
    * - ``assertion_sm_field``
      - A request whose ``sm`` differs from its port must fire an RTL assertion
        and still be answered on its port

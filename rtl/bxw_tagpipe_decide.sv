@@ -174,8 +174,17 @@ module bxw_tagpipe_decide
   logic                              evict_counted;
   logic         [     Cfg.NumSm-1:0] counted_sms;
   logic         [     Cfg.NumSm-1:0] refused;
+  logic                              store_refused;
+  logic                              store_blocked;
+  logic                              remove_blocked;
+  logic                              evict_blocked;
+  logic                              access_go;
+  logic                              remove_go;
+  logic                              allocate_go;
+  logic                              fetch_go;
+  logic                              refuse_any;
+  logic                              blocked;
   logic                              credit_need;
-  logic                              credit_wait;
   way_t         [      Cfg.Ways-1:0] new_word;
   logic                              word_update;
   logic         [    SectorBits-1:0] fill_data;
@@ -333,22 +342,32 @@ module bxw_tagpipe_decide
   assign refused = request ? counted_sms & ~sm_admit_i : '0;
   assign needed_o = request ? counted_sms : '0;
 
+  // The refusal and the credit wait of each kind are found beside the outcome, from the line
+  // alone, so that the outcome selects them instead of waiting for the counted sms.
+  assign store_refused = request && write && write_held && |(other_sharers & ~sm_admit_i);
+  assign store_blocked = store_refused || (request && write && write_held && !credit_ok_i);
+  assign remove_blocked = request && remove_job && |(hit_state.sharers & ~sm_admit_i);
+  assign evict_blocked = request && evict_merge && |(victim_state.sharers & ~sm_admit_i);
+
+  assign access_go = outcome_found == OutcomeAccess && !store_blocked;
+  assign remove_go = outcome_found == OutcomeRemove && !remove_blocked;
+  assign allocate_go = outcome_found == OutcomeAllocate && !evict_blocked;
+  assign fetch_go = outcome_found == OutcomeFetch && !evict_blocked;
+  assign refuse_any = (outcome_found == OutcomeAccess && store_refused) ||
+                      (outcome_found == OutcomeRemove && remove_blocked) ||
+                      ((outcome_found == OutcomeAllocate || outcome_found == OutcomeFetch) &&
+                       evict_blocked);
+  assign blocked = (outcome_found == OutcomeAccess && store_blocked) ||
+                   (outcome_found == OutcomeRemove && remove_blocked) ||
+                   ((outcome_found == OutcomeAllocate || outcome_found == OutcomeFetch) &&
+                    evict_blocked);
+
   // only a held store or atomic from the ingress takes an issue credit, once admitted
   assign credit_need = request && store_counted;
-  assign credit_wait = credit_need && !credit_ok_i;
 
-  always_comb begin
-    outcome = outcome_found;
-    replay_wait_o = wait_found;
-    // an eviction merge waits in its own sm's places too, so it holds back no other sm's miss
-    if (refused != '0) begin
-      outcome = OutcomeReplay;
-      replay_wait_o = WaitSm;
-    end else if (credit_wait) begin
-      outcome = OutcomeReplay;
-      replay_wait_o = WaitCredit;
-    end
-  end
+  // an eviction merge waits in its own sm's places too, so it holds back no other sm's miss
+  assign outcome = blocked ? OutcomeReplay : outcome_found;
+  assign replay_wait_o = refuse_any ? WaitSm : blocked ? WaitCredit : wait_found;
 
   // fill-done descriptors
   always_comb begin
@@ -472,14 +491,14 @@ module bxw_tagpipe_decide
 
   assign write_o = fire_i && word_update;
   assign new_word_o = new_word;
-  assign replay_o = fire_i && (outcome == OutcomeReplay || outcome == OutcomeFetch);
-  assign append_o = fire_i && outcome == OutcomeAppend;
-  assign allocate_o = fire_i && (outcome == OutcomeAllocate || outcome == OutcomeFetch ||
-                                 outcome == OutcomeRemove);
-  assign filldone_o = fire_i && outcome == OutcomeFillDone;
-  assign targetless_o = outcome == OutcomeFetch || outcome == OutcomeRemove;
-  assign fetch_o = fire_i && outcome == OutcomeFetch;
-  assign through_o = fire_i && outcome == OutcomeAccess && system_store;
+  assign replay_o = fire_i && (outcome_found == OutcomeReplay || outcome_found == OutcomeFetch ||
+                               blocked);
+  assign append_o = fire_i && outcome_found == OutcomeAppend;
+  assign allocate_o = fire_i && (allocate_go || fetch_go || remove_go);
+  assign filldone_o = fire_i && outcome_found == OutcomeFillDone;
+  assign targetless_o = fetch_go || remove_go;
+  assign fetch_o = fire_i && fetch_go;
+  assign through_o = fire_i && access_go && system_store;
   assign through_hold_o = write_held;
 
   // waits of an allocation; a system-scope atomic has no victim and waits on the job of its
@@ -489,21 +508,21 @@ module bxw_tagpipe_decide
   assign wait_own_o = own_job_live_i || (system_atomic && remove_create);
   assign wait_own_job_o = system_atomic && remove_create ? job_index_i : own_job_index_i;
 
-  // job command
+  // job command, where a blocked op sends none
   always_comb begin
     job_valid = 1'b0;
     job_cmd_o = '0;
     job_cmd_o.line = op_i.line;
     job_cmd_o.set = op_i.set;
     job_cmd_o.held = MaxHeldIdWidth'(held_index_i);
-    unique case (outcome)
+    unique case (outcome_found)
       OutcomeAccess: begin
         if (read && own_job_live_i) begin
           job_valid = 1'b1;
           job_cmd_o.index = JobIdWidth'(own_job_index_i);
           job_cmd_o.hold = 1'b1;
           job_cmd_o.hold_read = 1'b1;
-        end else if (write && write_held) begin
+        end else if (write && write_held && !store_blocked) begin
           job_valid = 1'b1;
           job_cmd_o.create = write_create;
           job_cmd_o.index = JobIdWidth'(write_create ? job_index_i : own_job_index_i);
@@ -514,7 +533,7 @@ module bxw_tagpipe_decide
         end
       end
       OutcomeAllocate, OutcomeFetch: begin
-        if (evict_merge || evict_create) begin
+        if ((evict_merge && !evict_blocked) || evict_create) begin
           job_valid = 1'b1;
           job_cmd_o.create = evict_create;
           job_cmd_o.counted = evict_merge;
@@ -524,7 +543,7 @@ module bxw_tagpipe_decide
         end
       end
       OutcomeRemove: begin
-        if (remove_job) begin
+        if (remove_job && !remove_blocked) begin
           job_valid = 1'b1;
           job_cmd_o.create = remove_create;
           job_cmd_o.counted = 1'b1;
@@ -544,7 +563,7 @@ module bxw_tagpipe_decide
     response.kind = rsp_kind_of(req.kind);
     response.status = StatusOk;
     response.tag = req.tag;
-    unique case (outcome)
+    unique case (outcome_found)
       OutcomeRespond: begin
         if (bad_i) begin
           response.status = StatusBadRequest;
@@ -569,10 +588,11 @@ module bxw_tagpipe_decide
   end
 
   // data bank command
-  assign cmd_valid_o = fire_i && (outcome == OutcomeAccess || outcome == OutcomeRespond ||
-                                  outcome == OutcomeKeep || outcome == OutcomeFillDone ||
-                                  ((outcome == OutcomeAllocate || outcome == OutcomeFetch) &&
-                                   victim_dirty) || (outcome == OutcomeRemove && remove_dirty));
+  assign cmd_valid_o = fire_i && (access_go || outcome_found == OutcomeRespond ||
+                                  outcome_found == OutcomeKeep ||
+                                  outcome_found == OutcomeFillDone ||
+                                  ((allocate_go || fetch_go) && victim_dirty) ||
+                                  (remove_go && remove_dirty));
 
   always_comb begin
     cmd_o = '0;
@@ -587,10 +607,13 @@ module bxw_tagpipe_decide
     cmd_o.rsp = response;
     cmd_o.held = MaxHeldIdWidth'(held_index_i);
     cmd_o.wb = wb_index_i;
-    unique case (outcome)
+    unique case (outcome_found)
       OutcomeAccess: begin
         cmd_o.hold = held;
-        if (read) begin
+        if (store_blocked) begin
+          cmd_o.hold = 1'b0;
+          cmd_o.cmd  = DataRespond;
+        end else if (read) begin
           cmd_o.cmd = DataRead;
         end else if (atomic) begin
           cmd_o.cmd = DataAtomic;
@@ -603,7 +626,7 @@ module bxw_tagpipe_decide
         end
         // the merged sector is copied to the write-back buffer for the write-through, so
         // every mask takes the read-modify-write path
-        if (system_store) begin
+        if (system_store && !store_blocked) begin
           cmd_o.cmd = DataRmw;
           cmd_o.through = 1'b1;
         end
@@ -616,13 +639,19 @@ module bxw_tagpipe_decide
         end
       end
       OutcomeAllocate, OutcomeFetch: begin
-        cmd_o.cmd = DataReadout;
-        cmd_o.frame = frame_of(op_i.set[SetWidth-1:0], victim_way_i);
-        cmd_o.readout_sectors = victim_state.sector_dirty;
+        cmd_o.cmd = DataRespond;
+        if (!evict_blocked) begin
+          cmd_o.cmd = DataReadout;
+          cmd_o.frame = frame_of(op_i.set[SetWidth-1:0], victim_way_i);
+          cmd_o.readout_sectors = victim_state.sector_dirty;
+        end
       end
       OutcomeRemove: begin
-        cmd_o.cmd = DataReadout;
-        cmd_o.readout_sectors = hit_state.sector_dirty;
+        cmd_o.cmd = DataRespond;
+        if (!remove_blocked) begin
+          cmd_o.cmd = DataReadout;
+          cmd_o.readout_sectors = hit_state.sector_dirty;
+        end
       end
       OutcomeFillDone: begin
         cmd_o.cmd  = DataFillDone;
@@ -632,23 +661,23 @@ module bxw_tagpipe_decide
     endcase
   end
 
-  assign credit_take_o = fire_i && credit_need && refused == '0 && credit_ok_i;
+  assign credit_take_o = fire_i && access_go && request && write && write_held;
   assign refused_o = fire_i ? refused : '0;
 
   // monitor update and store filter
-  assign share_update_valid_o = fire_i && access_i && outcome != OutcomeReplay &&
-                                outcome != OutcomeFetch && outcome != OutcomeRespond;
-  assign mark_valid_o = fire_i && ((outcome == OutcomeAccess && write) || outcome == OutcomeRemove);
+  assign share_update_valid_o = fire_i && access_i && !blocked &&
+                                !(outcome_found inside {OutcomeReplay, OutcomeFetch, OutcomeRespond});
+  assign mark_valid_o = fire_i && ((access_go && write) || remove_go);
 
   // events
   always_comb begin
     events_o = '0;
-    events_o.hit = fire_i && request && outcome == OutcomeAccess && !op_i.fill_waited;
-    events_o.miss = fire_i && request && (outcome == OutcomeAllocate || outcome == OutcomeAppend ||
-                                          (outcome == OutcomeAccess && op_i.fill_waited) ||
-                                          (outcome == OutcomeRespond && fill_failed));
-    events_o.victim_kept = fire_i && outcome == OutcomeKeep;
-    events_o.victim_dropped = fire_i && victim_fill_i && outcome == OutcomeRespond;
+    events_o.hit = fire_i && request && access_go && !op_i.fill_waited;
+    events_o.miss = fire_i && request && (allocate_go || outcome_found == OutcomeAppend ||
+                                          (access_go && op_i.fill_waited) ||
+                                          (outcome_found == OutcomeRespond && fill_failed));
+    events_o.victim_kept = fire_i && outcome_found == OutcomeKeep;
+    events_o.victim_dropped = fire_i && victim_fill_i && outcome_found == OutcomeRespond;
   end
 
 `ifndef SYNTHESIS

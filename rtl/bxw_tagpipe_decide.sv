@@ -169,6 +169,7 @@ module bxw_tagpipe_decide
   outcome_e                          outcome;
   outcome_e                          outcome_found;
   replay_wait_e                      wait_found;
+  logic                              counted_path;
   logic                              store_counted;
   logic                              remove_counted;
   logic                              evict_counted;
@@ -322,30 +323,26 @@ module bxw_tagpipe_decide
 
   // Counted job commands name only sms admitted for this window: a held store or atomic, the
   // job of a removed line, and a merge into the live job of a victim. A victim is resident and
-  // not busy, so its live job can only be a store job, which is counted.
-  assign store_counted = outcome_found == OutcomeAccess && write && write_held;
-  assign remove_counted = outcome_found == OutcomeRemove && remove_job;
-  assign evict_counted = (outcome_found == OutcomeAllocate || outcome_found == OutcomeFetch) &&
+  // not busy, so its live job can only be a store job, which is counted. The kinds repeat the
+  // branches of the outcome, so that the refusal need not wait for it.
+  assign counted_path = valid_i && request && !victim_fill_i && access_i && !older_replay_i &&
+                        !fill_failed && !mshr_live_i;
+  assign store_counted = counted_path && !system_atomic && sector_hit && write && write_held &&
+                         !(system_store && !through_ready_i);
+  assign remove_counted = counted_path && system_atomic && remove_ready_i &&
+                          (!remove_create || evict_job_ok_i) && remove_job;
+  assign evict_counted = counted_path && !system_atomic && !sector_hit && alloc_ready_i &&
                          evict_merge;
 
-  always_comb begin
-    counted_sms = '0;
-    if (store_counted) begin
-      counted_sms = other_sharers;
-    end else if (remove_counted) begin
-      counted_sms = hit_state.sharers;
-    end else if (evict_counted) begin
-      counted_sms = victim_state.sharers;
-    end
-  end
+  assign counted_sms = (store_counted ? other_sharers : '0) |
+                       (remove_counted ? hit_state.sharers : '0) |
+                       (evict_counted ? victim_state.sharers : '0);
+  assign refused = counted_sms & ~sm_admit_i;
+  assign needed_o = counted_sms;
 
-  assign refused = request ? counted_sms & ~sm_admit_i : '0;
-  assign needed_o = request ? counted_sms : '0;
-
-  // The refusal and the credit wait of each kind are found beside the outcome, from the line
-  // alone, so that the outcome selects them instead of waiting for the counted sms.
-  assign store_refused = request && write && write_held && |(other_sharers & ~sm_admit_i);
-  assign store_blocked = store_refused || (request && write && write_held && !credit_ok_i);
+  // the same refusals from the line alone, for the outcome to select
+  assign store_refused = |(other_sharers & ~sm_admit_i);
+  assign store_blocked = request && write && write_held && (store_refused || !credit_ok_i);
   assign remove_blocked = request && remove_job && |(hit_state.sharers & ~sm_admit_i);
   assign evict_blocked = request && evict_merge && |(victim_state.sharers & ~sm_admit_i);
 
@@ -353,17 +350,12 @@ module bxw_tagpipe_decide
   assign remove_go = outcome_found == OutcomeRemove && !remove_blocked;
   assign allocate_go = outcome_found == OutcomeAllocate && !evict_blocked;
   assign fetch_go = outcome_found == OutcomeFetch && !evict_blocked;
-  assign refuse_any = (outcome_found == OutcomeAccess && store_refused) ||
-                      (outcome_found == OutcomeRemove && remove_blocked) ||
-                      ((outcome_found == OutcomeAllocate || outcome_found == OutcomeFetch) &&
-                       evict_blocked);
-  assign blocked = (outcome_found == OutcomeAccess && store_blocked) ||
-                   (outcome_found == OutcomeRemove && remove_blocked) ||
-                   ((outcome_found == OutcomeAllocate || outcome_found == OutcomeFetch) &&
-                    evict_blocked);
 
   // only a held store or atomic from the ingress takes an issue credit, once admitted
-  assign credit_need = request && store_counted;
+  assign credit_need = store_counted;
+  assign refuse_any = (store_counted && store_refused) || (remove_counted && remove_blocked) ||
+                      (evict_counted && evict_blocked);
+  assign blocked = refuse_any || (store_counted && !credit_ok_i);
 
   // an eviction merge waits in its own sm's places too, so it holds back no other sm's miss
   assign outcome = blocked ? OutcomeReplay : outcome_found;

@@ -468,24 +468,41 @@ module bxw_tagpipe
   assign t2_prefer_unshared = low_budget_i ||
                               (t2_op_q.src == SrcReplay && t2_op_q.replay_wait == WaitVictim);
 
-  bxw_tagpipe_victim #(
-      .Cfg(Cfg)
-  ) u_victim (
-      .valid_i     (t2_valid_ways),
-      .busy_i      (t2_busy_ways),
-      .shared_i    (t2_shared_ways),
-      .dirty_i     (t2_dirty_ways),
-      .rrpv_i      (t2_rrpv),
-      .low_budget_i(t2_prefer_unshared),
-      .fill_i      (t2_victim_fill),
-      .found_o     (t2_victim_found),
-      .unshared_o  (t2_unshared_way),
-      .way_o       (t2_victim_way),
-      .age_o       (t2_age)
-  );
+  // Both choices are made and the late budget flag selects between them, together with the
+  // victim tag that the job lookup needs in the same cycle.
+  logic [1:0]                t2_found_by_rule;
+  logic [1:0]                t2_unshared_by_rule;
+  logic [1:0][ WayWidth-1:0] t2_way_by_rule;
+  logic [1:0][RrpvWidth-1:0] t2_age_by_rule;
+  logic [1:0][ TagWidth-1:0] t2_tag_by_rule;
+
+  for (genvar rule = 0; rule < 2; rule++) begin : gen_victim
+    bxw_tagpipe_victim #(
+        .Cfg(Cfg)
+    ) u_victim (
+        .valid_i     (t2_valid_ways),
+        .busy_i      (t2_busy_ways),
+        .shared_i    (t2_shared_ways),
+        .dirty_i     (t2_dirty_ways),
+        .rrpv_i      (t2_rrpv),
+        .low_budget_i(rule == 1),
+        .fill_i      (t2_victim_fill),
+        .found_o     (t2_found_by_rule[rule]),
+        .unshared_o  (t2_unshared_by_rule[rule]),
+        .way_o       (t2_way_by_rule[rule]),
+        .age_o       (t2_age_by_rule[rule])
+    );
+
+    assign t2_tag_by_rule[rule] = t2_word[t2_way_by_rule[rule]].tag;
+  end
+
+  assign t2_victim_found = t2_found_by_rule[t2_prefer_unshared];
+  assign t2_unshared_way = t2_unshared_by_rule[t2_prefer_unshared];
+  assign t2_victim_way = t2_way_by_rule[t2_prefer_unshared];
+  assign t2_age = t2_age_by_rule[t2_prefer_unshared];
 
   // the victim line is only registered for T3, the lookups below use the tag
-  assign t2_victim_tag = t2_word[t2_victim_way].tag;
+  assign t2_victim_tag = t2_tag_by_rule[t2_prefer_unshared];
   assign t2_victim_line = line_from_tag(Cfg, LineAddrWidth'(t2_victim_tag), t2_op_q.set);
 
   // T2 order checks against the replay queues, which bxw_ingress compares, and the op ahead

@@ -175,7 +175,7 @@ module bxw_tagpipe_decide
   logic                              evict_counted;
   logic         [     Cfg.NumSm-1:0] counted_sms;
   logic         [     Cfg.NumSm-1:0] refused;
-  logic                              store_refused;
+  logic                              sharer_refused;
   logic                              store_blocked;
   logic                              remove_blocked;
   logic                              evict_blocked;
@@ -331,6 +331,7 @@ module bxw_tagpipe_decide
                          !(system_store && !through_ready_i);
   assign remove_counted = counted_path && system_atomic && remove_ready_i &&
                           (!remove_create || evict_job_ok_i) && remove_job;
+  // a merge never creates a job, so it needs no eviction job offer
   assign evict_counted = counted_path && !system_atomic && !sector_hit && alloc_ready_i &&
                          evict_merge;
 
@@ -341,8 +342,8 @@ module bxw_tagpipe_decide
   assign needed_o = counted_sms;
 
   // the same refusals from the line alone, for the outcome to select
-  assign store_refused = |(other_sharers & ~sm_admit_i);
-  assign store_blocked = request && write && write_held && (store_refused || !credit_ok_i);
+  assign sharer_refused = |(other_sharers & ~sm_admit_i);
+  assign store_blocked = request && write && write_held && (sharer_refused || !credit_ok_i);
   assign remove_blocked = request && remove_job && |(hit_state.sharers & ~sm_admit_i);
   assign evict_blocked = request && evict_merge && |(victim_state.sharers & ~sm_admit_i);
 
@@ -353,7 +354,7 @@ module bxw_tagpipe_decide
 
   // only a held store or atomic from the ingress takes an issue credit, once admitted
   assign credit_need = store_counted;
-  assign refuse_any = (store_counted && store_refused) || (remove_counted && remove_blocked) ||
+  assign refuse_any = (store_counted && sharer_refused) || (remove_counted && remove_blocked) ||
                       (evict_counted && evict_blocked);
   assign blocked = refuse_any || (store_counted && !credit_ok_i);
 

@@ -47,6 +47,7 @@ module binv_table_check
   logic [JobIdWidth-1:0] victim_cam_index;
   job_status_t job_status;
   job_status_t victim_status;
+  logic victim_counted;
   logic job_ok;
   logic [JobIdWidth-1:0] job_index;
   logic evict_job_ok;
@@ -86,6 +87,7 @@ module binv_table_check
       .job_status_o         (job_status),
       .victim_status_index_i(victim_status_index_i),
       .victim_status_o      (victim_status),
+      .victim_counted_o     (victim_counted),
       .job_ok_o             (job_ok),
       .job_index_o          (job_index),
       .evict_job_ok_o       (evict_job_ok),
@@ -424,6 +426,23 @@ module binv_table_check
 
     a_credit_used :
     assume property (@(posedge clk_i) disable iff (!rst_ni) !inv_credit_i[sm] || buffered_q != '0);
+  end
+
+  // the class of the victim's live job, for an eviction merge at T3
+  logic victim_counted_expected;
+
+  always_comb begin
+    victim_counted_expected = 1'b0;
+    for (int unsigned job = 0; job < Jobs; job++) begin
+      if (victim_status_index_i == JobIdWidth'(job) && live[job] && counted_q[job]) begin
+        victim_counted_expected = 1'b1;
+      end
+    end
+  end
+
+  if (!Held) begin : gen_victim_counted
+    a_victim_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) victim_counted == victim_counted_expected);
   end
 
   // What the send unit is given: send bits stay until sent, a job changes class only while

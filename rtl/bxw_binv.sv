@@ -28,6 +28,7 @@ module bxw_binv
     output job_status_t                  job_status_o,
     input  logic        [JobIdWidth-1:0] victim_status_index_i,
     output job_status_t                  victim_status_o,
+    output logic                         victim_counted_o,
 
     // free entries offered to t3
     output logic                      job_ok_o,
@@ -292,6 +293,8 @@ module bxw_binv
     victim_status_o.live = 32'(victim_status_index_i) < Jobs &&
         (live[victim_index] || victim_created);
     victim_status_o.line = line_q[victim_index];
+    victim_counted_o = victim_status_o.live &&
+        (victim_created ? command_counted_q : counted_q[victim_index]);
   end
 
   // The sms that the registered command adds, and whether they count against the tokens of

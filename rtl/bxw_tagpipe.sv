@@ -91,6 +91,8 @@ module bxw_tagpipe
     input  job_status_t                     job_status_i,
     output logic        [JobIndexWidth-1:0] victim_status_index_o,
     input  job_status_t                     victim_status_i,
+    // read by an assertion only
+    input  logic                            victim_counted_i,
 
     // job offers and commands
     input  logic                          job_ok_i,
@@ -925,6 +927,13 @@ module bxw_tagpipe
   assign fill_end_line_o = t3_op_q.line;
 
 `ifndef SYNTHESIS
+  // an eviction merge adds the victim's sharers only to a store or removal job, which is counted
+  eviction_merge_into_counted_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_o && wait_victim && !job_cmd_o.create && job_cmd_o.sms != '0 |->
+      job_cmd_o.counted && victim_counted_i)
+  else $error("bxw_tagpipe: eviction merged into a job that is not counted");
+
   function automatic logic tags_unique(set_word_t word);
     for (int first = 0; first < Cfg.Ways; first++) begin
       for (int second = first + 1; second < Cfg.Ways; second++) begin

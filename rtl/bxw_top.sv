@@ -174,6 +174,7 @@ module bxw_top
   job_status_t                              job_status;
   logic         [        JobIndexWidth-1:0] victim_status_index;
   job_status_t                              victim_status;
+  logic                                     victim_counted;
   logic                                     job_ok;
   // the back-invalidation unit offers indices at the package width
   /* verilator lint_off UNUSEDSIGNAL */
@@ -427,6 +428,7 @@ module bxw_top
       .job_status_i         (job_status),
       .victim_status_index_o(victim_status_index),
       .victim_status_i      (victim_status),
+      .victim_counted_i     (victim_counted),
       .job_ok_i             (job_ok),
       .job_index_i          (job_index[JobIndexWidth-1:0]),
       .evict_job_ok_i       (evict_job_ok),
@@ -487,6 +489,7 @@ module bxw_top
       .job_status_o         (job_status),
       .victim_status_index_i(JobIdWidth'(victim_status_index)),
       .victim_status_o      (victim_status),
+      .victim_counted_o     (victim_counted),
       .job_ok_o             (job_ok),
       .job_index_o          (job_index),
       .evict_job_ok_o       (evict_job_ok),

@@ -62,6 +62,7 @@ module tb_binv;
   logic        [         NumSm-1:0] sm_admit2;
   logic        [         NumSm-1:0] refused;
   logic                             sm_unblock;
+  logic                             victim_counted;
   logic                             inv_valid           [NumSm];
   inv_t                             inv                 [NumSm];
   logic                             inv_credit          [NumSm];
@@ -89,6 +90,7 @@ module tb_binv;
       .job_status_o         (job_status),
       .victim_status_index_i(victim_status_index),
       .victim_status_o      (victim_status),
+      .victim_counted_o     (victim_counted),
       .job_ok_o             (job_ok),
       .job_index_o          (job_index),
       .evict_job_ok_o       (evict_job_ok),
@@ -306,6 +308,7 @@ module tb_binv;
   int    cov_evict_sent;
   int    cov_counted_sent;
   int    cov_excused;
+  int    cov_victim_counted;
   int    cov_admit_under_lock;
   int    cov_evict_admit_first;
   int    cov_evict_admit_second;
@@ -1294,6 +1297,11 @@ module tb_binv;
         ) || (victim_status.live && int'(victim_status_index) != new_job &&
               victim_status.line != job_line[int'(victim_status_index)]))
       fail($sformatf("status of victim job %0d", victim_status_index));
+    if (victim_counted != (job_is_live(
+            int'(victim_status_index)
+        ) && job_counted[int'(victim_status_index)]))
+      fail($sformatf("class of victim job %0d", victim_status_index));
+    if (victim_counted) cov_victim_counted++;
 
     // Wakes of stores go only to sms that refused a store since the last wake, this cycle's
     // refusal included: when the flag of such an sm rises, and in the first cycle of a choice
@@ -2330,7 +2338,7 @@ module tb_binv;
         cov_lookup_new_job == 0 || cov_status_new_job == 0 || cov_unblocked == 0 ||
         cov_refused == 0 || cov_refused_second == 0 || cov_refused_wake == 0 || cov_admit_second == 0 ||
         cov_lock == 0 || cov_want == 0 || cov_evict_sent == 0 || cov_counted_sent == 0 ||
-        cov_excused == 0 || cov_admit_under_lock == 0 ||
+        cov_excused == 0 || cov_victim_counted == 0 || cov_admit_under_lock == 0 ||
         cov_evict_admit_first == 0 || cov_evict_admit_second == 0 || cov_boundary_admit == 0 ||
         cov_wake_filtered == 0 || cov_boundary_quiet == 0 || cov_beside_eviction != 2)
       fail("a corner case was not reached");
@@ -2359,8 +2367,8 @@ module tb_binv;
         "tb_binv: refused %0d by the second flag %0d admitted by it %0d unblocked %0d by a refusal %0d",
         cov_refused, cov_refused_second, cov_admit_second, cov_unblocked, cov_refused_wake);
     $display(
-        "tb_binv: lock %0d want %0d counted sent %0d eviction sent %0d excused %0d",
-        cov_lock, cov_want, cov_counted_sent, cov_evict_sent, cov_excused);
+        "tb_binv: lock %0d want %0d counted sent %0d eviction sent %0d excused %0d victim counted %0d",
+        cov_lock, cov_want, cov_counted_sent, cov_evict_sent, cov_excused, cov_victim_counted);
     $display(
         "tb_binv: admitted under lock %0d beside an eviction send by flag one %0d flag two %0d at a boundary %0d",
         cov_admit_under_lock, cov_evict_admit_first, cov_evict_admit_second, cov_boundary_admit);

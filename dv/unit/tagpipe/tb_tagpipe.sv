@@ -190,6 +190,7 @@ module tb_tagpipe;
       .job_status_i         (job_status),
       .victim_status_index_o(victim_status_index),
       .victim_status_i      (victim_status),
+      .victim_counted_i     (1'b1),
       .job_ok_i             (job_ok),
       .job_index_i          (job_index),
       .evict_job_ok_i       (evict_job_ok),

@@ -956,6 +956,67 @@ Tests
        one invalidation of L each and SM 1 one of M. Later reads of L must
        miss and return the store and the sum
      - System-scope atomics; Invalidations (jobs)
+   * - ``removal_meets_eviction_job``
+     - SMs 1 and 2 track L, and every other way of L's set waits for a fill
+       whose last beat memory holds, so SM 5's miss in the set must evict L.
+       SM 1 acknowledges after 1,500 cycles and SM 2 after 150. While SM 1
+       holds, SM 6 reads L again, one filler is released to give that read a
+       frame, and 20 cycles later SM 3 sends a system-scope add to L. Both
+       must be accepted before SM 1's acknowledge. SMs 1 and 2 get one
+       invalidation of L each under one job. Neither line is fetched, and
+       neither the read nor the atomic answered, before that job's last
+       acknowledge. The read returns memory, the atomic the old word, and a
+       later read the sum
+     - Invalidations (jobs); System-scope atomics
+   * - ``removal_eviction_race``
+     - The pinned set above with SM 0 as a third sharer, and SM 5's evicting
+       miss and SM 3's system-scope add to L presented from 4 cycles apart in
+       one order to 6 in the other. Each order must be accepted first at
+       least once. In every round SMs 0, 1 and 2 get one invalidation of L
+       each under one job, and the atomic returns the old word and leaves the
+       sum. A miss accepted first is fetched after L's last acknowledge, and
+       an atomic accepted first goes to AXI after it
+     - Invalidations (jobs); System-scope atomics
+   * - ``eviction_meets_removal_job``
+     - SM 0 writes V, SMs 1, 2 and 0 then track it in a pinned set. SM 3's
+       system-scope add removes V, and 20 cycles after SM 1's invalidation
+       SM 5 misses in the set, which must be accepted before SM 1's
+       acknowledge after 1,500 cycles. The miss can only take V's frame, so
+       its last R beat and its answer must follow V's last acknowledge. The
+       AXI atomic is sent only after that acknowledge and the write-back of
+       the stored sector. SMs 0, 1 and 2 get one invalidation of V each under
+       one job
+     - Invalidations (jobs); System-scope atomics
+   * - ``store_meets_eviction_job``
+     - SMs 1, 2 and 0 track L in a pinned set, and SM 0 stores to L from 4
+       cycles before to 6 cycles after SM 5's evicting miss, and in a last
+       round 100 cycles after it, when the store misses and a released filler
+       gives it a frame. Every sharer gets one invalidation of L. The store
+       is answered, and L and the miss fetched, only after SMs 1 and 2 have
+       acknowledged, and a later read returns the store
+     - Invalidations (jobs); Requests that meet
+   * - ``removal_among_merged_stores``
+     - SMs 1, 2 and 0 track L, SM 1 acknowledges after 1,500 cycles. SM 0
+       stores to sector 0 and SMs 4 and 7 to sectors 1 and 2, then SM 3 sends
+       a system-scope add to sector 3. In a second round the add follows SM
+       0's store at once and the two other stores arrive 20 cycles later. The
+       atomic must be accepted before SM 1's acknowledge. SMs 0, 1 and 2 get
+       one invalidation of L each under one job, every store is answered after
+       SM 1's acknowledge, the AXI atomic follows L's last acknowledge, and
+       the atomic returns the old word. Every sector then holds its store and
+       sector 3 the sum
+     - Invalidations (jobs); System-scope atomics
+   * - ``merge_waits_for_budget``
+     - ``BUDGET`` 1 and ``WINDOW`` 3,000. In each of three rounds SM 0 spends
+       its token, SMs 1, 2 and 0 track L in a pinned set, and SM 0 stores to
+       L, which leaves it a sharer. Then SM 5's evicting miss, SM 3's
+       system-scope add, or the add and 20 cycles later the miss, need SM 0's
+       invalidation and must be accepted in the same window. SM 0 must be
+       invalidated only in the next window, under the job of the store, and
+       SMs 1 and 2 once each under it. The store is answered after SMs 1
+       and 2, the miss of the first round is fetched and the AXI atomic sent
+       after L's last acknowledge, and L then holds the store and the sum
+     - Budget; Invalidations (jobs); System-scope atomics
 
 Measurements
 ------------

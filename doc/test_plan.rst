@@ -1017,6 +1017,17 @@ Tests
        and 2, the miss of the first round is fetched and the AXI atomic sent
        after L's last acknowledge, and L then holds the store and the sum
      - Budget; Invalidations (jobs); System-scope atomics
+   * - ``removal_store_race``
+     - SMs 1, 2 and 0 track L. SM 7's store to sector 1 and SM 3's
+       system-scope add to sector 3 are presented from 4 cycles apart in one
+       order to 6 in the other, first with no job on L and then while SM 0's
+       store to sector 0 holds L's job on SM 1. Each order must be accepted
+       first at least once, and both requests before SM 1's acknowledge. In
+       every round SMs 0, 1 and 2 get one invalidation of L each under one
+       job, every store is answered after SM 1's acknowledge, the AXI atomic
+       follows L's last acknowledge, and the atomic returns the old word.
+       Every sector then holds its store and sector 3 the sum
+     - Invalidations (jobs); System-scope atomics
 
 Measurements
 ------------

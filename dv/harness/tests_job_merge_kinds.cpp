@@ -758,3 +758,102 @@ BXW_TEST(merge_waits_for_budget) {
   write_budget_register(tb, reg::kWindow, kResetBudget);
   finish(tb, lines);
 }
+
+// SMs 1, 2 and 0 track L. SM 7's store to sector 1 and SM 3's system-scope atomic on sector 3 are presented
+// from 4 cycles apart in one order to 6 in the other, first on a line without a job and then while SM 0's
+// store to sector 0 holds L's job on SM 1, so that the removal meets a store create or a store merge in the
+// tag pipeline.
+BXW_TEST(removal_store_race) {
+  const char* name = "removal_store_race";
+  boot(tb);
+  ack_delay(tb, kSlow, kRaceHold);
+  ack_delay(tb, kQuick, kShortHold);
+  std::vector<uint64_t> lines;
+  uint32_t set = 160;
+  int removals_first = 0;
+  int stores_first = 0;
+  for (bool with_job : {false, true}) {
+    for (int offset = -4; offset <= 6; offset++) {
+      std::string round = std::string(name) + (with_job ? " job" : " no job") + " offset " + std::to_string(offset);
+      uint64_t l = tb.fresh_line(set++);
+      for (int sm : {kSlow, kQuick, kWriter})
+        if (!expect_tracked(do_load(tb, sm, l * kLineBytes), round.c_str())) return;
+      uint64_t word = atomic_word(l);
+      uint64_t old_word = memory_word(tb.mem, word);
+      uint64_t operand = tb.rng.next() & 0xffffffffu;
+      Sector first_data = random_sector(tb.rng);
+      Sector data = random_sector(tb.rng);
+      auto watch = watch_atomic(tb);
+
+      uint64_t start = tb.cycle;
+      auto first_store = tracker();
+      if (with_job) {
+        tb.l1[kWriter]->store(l * kLineBytes, kFullMask, first_data, kScopeGpu, handler_of(first_store));
+        if (!tb.run_until([&] { return received_invalidation(tb, kSlow, l, start); }, 1000, "the store job of l"))
+          return;
+      }
+      uint64_t base = tb.cycle + 4;
+      auto store = tracker();
+      auto atomic = tracker();
+      tb.at(base + static_cast<uint64_t>(offset < 0 ? -offset : 0), [&tb, l, data, store] {
+        tb.l1[kOther]->store(sector_addr(l, 1), kFullMask, data, kScopeGpu, handler_of(store));
+      });
+      tb.at(base + static_cast<uint64_t>(offset > 0 ? offset : 0), [&tb, word, operand, atomic] {
+        tb.l1[kRequester]->atomic(word, kAmoAdd, 0, operand, 0, kScopeSystem, handler_of(atomic));
+      });
+      std::vector<TrackerPtr> all = {store, atomic};
+      if (with_job) all.push_back(first_store);
+      tb.run_until([&] { return all_done(all); }, 8 * kRaceHold, "the stores and the atomic");
+      for (const TrackerPtr& request : all) expect_ok(request, round.c_str(), "a request of the round");
+      if (!all_done(all)) return;
+
+      uint64_t released = last_ack(tb, {kSlow, kQuick, kWriter}, l, start);
+      uint64_t slow_ack = tb.l1[kSlow]->ack_cycle(l, start);
+      bool removal_first = atomic->result.accept < store->result.accept;
+      removals_first += removal_first;
+      stores_first += store->result.accept < atomic->result.accept;
+      INFO("%s: store accepted @%llu and answered @%llu, atomic accepted @%llu, sent %s and answered @%llu, sm %d "
+           "acknowledged @%llu, last acknowledge of l @%llu",
+           round.c_str(), (unsigned long long)store->result.accept, (unsigned long long)store->result.first_valid,
+           (unsigned long long)atomic->result.accept, at_cycle(watch->cycle).c_str(),
+           (unsigned long long)atomic->result.first_valid, kSlow, (unsigned long long)slow_ack,
+           (unsigned long long)released);
+
+      // one job for the three sharers whatever the order, and every answer after the acknowledges it needs
+      expect_one_job(tb, {kSlow, kQuick, kWriter}, l, start, round.c_str());
+      expect_none(tb, {kRequester, kFiller, kMisser, kReader, kOther}, l, start, round.c_str());
+      if (!slow_ack || std::max(store->result.accept, atomic->result.accept) >= slow_ack)
+        ERROR("%s: a request was accepted after sm %d acknowledged %s, so the case was not reached", round.c_str(),
+              kSlow, at_cycle(slow_ack).c_str());
+      if (store->result.first_valid <= slow_ack || (with_job && first_store->result.first_valid <= slow_ack))
+        ERROR("%s: a store was answered before sm %d acknowledged @%llu", round.c_str(), kSlow,
+              (unsigned long long)slow_ack);
+      if (!watch->cycle || watch->cycle <= released || atomic->result.first_valid <= released)
+        ERROR("%s: the atomic went to memory %s and was answered @%llu, before l's last acknowledge @%llu",
+              round.c_str(), at_cycle(watch->cycle).c_str(), (unsigned long long)atomic->result.first_valid,
+              (unsigned long long)released);
+      if (tb.mem.atomic_count != watch->count_before + 1)
+        ERROR("%s: %llu AXI atomics, expected one", round.c_str(),
+              (unsigned long long)(tb.mem.atomic_count - watch->count_before));
+      expect_old_word(atomic, old_word, round.c_str());
+      tb.hooks.pop_back();
+
+      tb.drain();
+      Completion read = do_load(tb, kMisser, sector_addr(l, 1));
+      if (read.status == kStatusOk && !same_bytes(read.data, data))
+        ERROR("%s: sector 1 of l does not hold sm %d's store", round.c_str(), kOther);
+      if (with_job) {
+        Completion first = do_load(tb, kMisser, l * kLineBytes);
+        if (first.status == kStatusOk && !same_bytes(first.data, first_data))
+          ERROR("%s: sector 0 of l does not hold sm %d's store", round.c_str(), kWriter);
+      }
+      expect_atomic_applied(tb, word, old_word, operand, round.c_str());
+      lines.push_back(l);
+    }
+  }
+  INFO("%s: the removal was accepted first in %d rounds and the store in %d", name, removals_first, stores_first);
+  if (!removals_first || !stores_first)
+    ERROR("%s: the offsets never put the %s first, so one order was not reached", name,
+          removals_first ? "store" : "removal");
+  finish(tb, lines);
+}

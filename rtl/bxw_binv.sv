@@ -704,13 +704,6 @@ module bxw_binv
       job_cmd_i.counted == arriving_counted)
   else $error("bxw_binv: merge into job %0d changes its class", $sampled(job_cmd_i.index));
 
-  // an eviction or a line removal adds sms only to a store or removal job, which is counted
-  a_unheld_merge_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arriving_merge && !job_cmd_i.hold && job_cmd_i.sms[NumSm-1:0] != '0 |->
-      job_cmd_i.counted && arriving_counted)
-  else $error("bxw_binv: merge into job %0d, which is not counted", $sampled(job_cmd_i.index));
-
   a_merge_live_same_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arriving_merge |-> 32'(job_cmd_i.index) < Jobs && arriving_target_live)

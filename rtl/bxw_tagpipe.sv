@@ -927,12 +927,14 @@ module bxw_tagpipe
   assign fill_end_line_o = t3_op_q.line;
 
 `ifndef SYNTHESIS
-  // an eviction merge adds the victim's sharers only to a store or removal job, which is counted
-  eviction_merge_into_counted_job :
+  // A merge without a held response (an eviction merge or a line removal) is counted. An
+  // eviction merge goes into the victim's job, which must be counted too. The job unit checks
+  // that every merge keeps the class of the job it goes into.
+  unheld_merge_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_valid_o && wait_victim && !job_cmd_o.create && job_cmd_o.sms != '0 |->
-      job_cmd_o.counted && victim_counted_i)
-  else $error("bxw_tagpipe: eviction merged into a job that is not counted");
+      job_valid_o && !job_cmd_o.create && !job_cmd_o.hold && job_cmd_o.sms != '0 |->
+      job_cmd_o.counted && (!wait_victim || victim_counted_i))
+  else $error("bxw_tagpipe: merge without a held response into a job that is not counted");
 
   function automatic logic tags_unique(set_word_t word);
     for (int first = 0; first < Cfg.Ways; first++) begin

@@ -80,8 +80,8 @@ module bxw_ingress
 
   logic [          Groups-1:0] winner_valid;
   logic [          Groups-1:0] winner_ready;
-  req_t                        winner_req         [     Groups];
-  logic [   MaxSetIdWidth-1:0] winner_set         [     Groups];
+  req_t                        winner_req          [     Groups];
+  logic [   MaxSetIdWidth-1:0] winner_set          [     Groups];
   logic [          Groups-1:0] winner_aged;
 
   logic                        replay_head_valid;
@@ -111,8 +111,8 @@ module bxw_ingress
   logic                        hold_slot_waits;
   logic                        hold_sm_waits;
   logic                        hold_wake;
-  logic                        shared_valid       [SharedDepth];
-  logic [   LineAddrWidth-1:0] shared_line        [SharedDepth];
+  logic                        shared_valid        [SharedDepth];
+  logic [   LineAddrWidth-1:0] shared_line         [SharedDepth];
 
   logic [ReplayCountWidth-1:0] in_flight_q;
   logic                        new_issue_ok;
@@ -144,6 +144,10 @@ module bxw_ingress
   logic                        slot_wake;
   logic [     WindowWidth-1:0] slot_window_q;
   logic [ReplayCountWidth-1:0] sm_wait_flight_q;
+  logic [ReplayCountWidth-1:0] sm_wait_flight_up;
+  logic [ReplayCountWidth-1:0] sm_wait_flight_down;
+  logic [ReplayCountWidth-1:0] in_flight_up;
+  logic [ReplayCountWidth-1:0] in_flight_down;
 
   // intake opens one cycle after the tag ram walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,16 +235,25 @@ module bxw_ingress
   for (genvar sm = 0; sm < Cfg.NumSm; sm++) begin : gen_sm_live
     logic done;
     logic [LiveWidth-1:0] live_q;
+    logic [LiveWidth-1:0] live_up;
+    logic [LiveWidth-1:0] live_down;
     logic [LiveWidth-1:0] live_next;
+    logic full_next;
 
     assign done = retire_i && !replay_valid_i && flight_head.sm == SmIndexWidth'(sm);
+    assign live_up = live_q + 1'b1;
+    assign live_down = live_q - 1'b1;
 
+    // both steps and their full flags are ready before the pop and the retire select them
     always_comb begin
       live_next = live_q;
+      full_next = 32'(live_q) >= SmLiveOps;
       if (sm_pop[sm] && !done) begin
-        live_next = live_q + 1'b1;
+        live_next = live_up;
+        full_next = 32'(live_up) >= SmLiveOps;
       end else if (done && !sm_pop[sm]) begin
-        live_next = live_q - 1'b1;
+        live_next = live_down;
+        full_next = 32'(live_down) >= SmLiveOps;
       end
     end
 
@@ -250,7 +263,7 @@ module bxw_ingress
         sm_full_q[sm] <= 1'b0;
       end else begin
         live_q <= live_next;
-        sm_full_q[sm] <= 32'(live_next) >= SmLiveOps;
+        sm_full_q[sm] <= full_next;
       end
     end
   end
@@ -363,13 +376,16 @@ module bxw_ingress
 
   // WaitSm ops on their way from the hold queue to T3 still count as waiting, so that no new
   // store takes the tokens that they wait for while they are out of the queue
+  assign sm_wait_flight_up = sm_wait_flight_q + 1'b1;
+  assign sm_wait_flight_down = sm_wait_flight_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sm_wait_flight_q <= '0;
     end else if (flight_push.sm_wait && !(retire_i && flight_head.sm_wait)) begin
-      sm_wait_flight_q <= sm_wait_flight_q + 1'b1;
+      sm_wait_flight_q <= sm_wait_flight_up;
     end else if (retire_i && flight_head.sm_wait && !flight_push.sm_wait) begin
-      sm_wait_flight_q <= sm_wait_flight_q - 1'b1;
+      sm_wait_flight_q <= sm_wait_flight_down;
     end
   end
 
@@ -462,13 +478,16 @@ module bxw_ingress
   assign issue_op_o    = issue_op_q;
 
   // operations between t0 and t3
+  assign in_flight_up   = in_flight_q + 1'b1;
+  assign in_flight_down = in_flight_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= '0;
     end else if ((take_replay || take_new) && !retire_i) begin
-      in_flight_q <= in_flight_q + 1'b1;
+      in_flight_q <= in_flight_up;
     end else if (retire_i && !(take_replay || take_new)) begin
-      in_flight_q <= in_flight_q - 1'b1;
+      in_flight_q <= in_flight_down;
     end
   end
 

@@ -52,45 +52,69 @@ module bxw_ingress_replay
   localparam int unsigned WindowWidth = $clog2(UnblockWindow + 1);
   localparam int unsigned WakeWidth = pool_count_width(Cfg) + 1;
 
-  op_t                     storage          [Depth];
-  logic [       Depth-1:0] valid_q;
-  logic [       Depth-1:0] released_q;
-  logic [PointerWidth-1:0] head_q;
-  logic [PointerWidth-1:0] tail_q;
-  logic [  CountWidth-1:0] count_q;
-  logic [  CountWidth-1:0] count_next;
-  logic [       Depth-1:0] valid_next;
-  logic [       Depth-1:0] mshr_class_next;
-  logic [       Depth-1:0] evict_class_next;
-  logic [       Depth-1:0] slot_class_next;
-  logic [       Depth-1:0] sm_class_next;
-  logic                    waiting_q;
-  logic                    evict_waiting_q;
-  logic                    slot_waiting_q;
-  logic                    sm_waiting_q;
-  logic [ WindowWidth-1:0] window_q;
-  logic [       Depth-1:0] fill_waiting;
-  logic                    fill_wake;
-  logic                    wake;
-  logic [       Depth-1:0] sm_only;
-  logic [       Depth-1:0] order_hits;
-  logic [       Depth-1:0] push_match;
-  logic [       Depth-1:0] unreleased;
-  logic                    order_push;
-  logic                    order_released;
-  logic                    order_deferred;
-  logic                    order_pending_q;
-  logic                    order_wake;
-  logic                    release_on_push;
-  logic [       Depth-1:0] pool_waiting;
-  logic [       Depth-1:0] pool_woken;
-  logic                    push_pool;
-  logic                    push_woken;
-  logic [   WakeWidth-1:0] wakes;
-  logic [   WakeWidth-1:0] wakes_left;
-  logic [   WakeWidth-1:0] wakes_kept;
-  logic [   WakeWidth-1:0] pool_credit_q;
-  logic [ WindowWidth-1:0] pool_window_q;
+  typedef struct packed {
+    logic mshr;
+    logic evict;
+    logic slot;
+    logic sm;
+  } classes_t;
+
+  op_t                         storage         [Depth];
+  logic     [       Depth-1:0] valid_q;
+  logic     [       Depth-1:0] released_q;
+  logic     [PointerWidth-1:0] head_q;
+  logic     [PointerWidth-1:0] tail_q;
+  logic     [  CountWidth-1:0] count_q;
+  logic     [  CountWidth-1:0] count_next;
+  logic     [  CountWidth-1:0] count_up;
+  logic     [  CountWidth-1:0] count_down;
+  classes_t                    kept_classes;
+  classes_t                    head_classes;
+  classes_t                    tail_classes;
+  classes_t                    classes_next;
+  logic                        ends_meet;
+  logic                        head_stays;
+  logic                        tail_stays;
+  logic                        waiting_q;
+  logic                        evict_waiting_q;
+  logic                        slot_waiting_q;
+  logic                        sm_waiting_q;
+  logic     [ WindowWidth-1:0] window_q;
+  logic     [       Depth-1:0] fill_waiting;
+  logic                        fill_wake;
+  logic                        wake;
+  logic     [       Depth-1:0] sm_only;
+  logic     [       Depth-1:0] order_hits;
+  logic     [       Depth-1:0] push_match;
+  logic     [       Depth-1:0] unreleased;
+  logic                        order_push;
+  logic                        order_released;
+  logic                        order_deferred;
+  logic                        order_pending_q;
+  logic                        order_wake;
+  logic                        release_on_push;
+  logic     [       Depth-1:0] pool_waiting;
+  logic     [       Depth-1:0] pool_woken;
+  logic                        push_pool;
+  logic                        push_woken;
+  logic     [   WakeWidth-1:0] wakes;
+  logic                        wakes_any;
+  logic                        head_woken;
+  logic     [   WakeWidth-1:0] wakes_left;
+  logic     [   WakeWidth-1:0] wakes_kept;
+  logic     [   WakeWidth-1:0] credit_unused;
+  logic     [   WakeWidth-1:0] credit_used;
+  logic     [   WakeWidth-1:0] pool_credit_q;
+  logic     [ WindowWidth-1:0] pool_window_q;
+
+  function automatic classes_t wait_classes(replay_wait_e reason);
+    classes_t classes;
+    classes.mshr  = reason inside {WaitMshr, WaitPool};
+    classes.evict = reason == WaitEvictJob;
+    classes.slot  = reason inside {WaitReadHold, WaitEvictJob};
+    classes.sm    = reason == WaitSm;
+    return classes;
+  endfunction
 
   function automatic logic [PointerWidth-1:0] next_pointer(logic [PointerWidth-1:0] pointer);
     if (32'(pointer) == Depth - 1) begin
@@ -154,10 +178,9 @@ module bxw_ingress_replay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       order_pending_q <= 1'b0;
-    end else if (push_i && order_deferred && !release_on_push) begin
-      order_pending_q <= 1'b1;
-    end else if (wake) begin
-      order_pending_q <= 1'b0;
+    end else begin
+      order_pending_q <= (push_i && order_deferred && !release_on_push) ||
+          (order_pending_q && !wake);
     end
   end
 
@@ -195,7 +218,15 @@ module bxw_ingress_replay
   end
 
   assign push_woken = push_i && push_pool && wakes_left != '0;
-  assign wakes_kept = wakes_left - WakeWidth'(push_woken);
+
+  // the push takes its wake in the last select
+  function automatic logic [WakeWidth-1:0] credit_limit(logic [WakeWidth-1:0] credit);
+    return (32'(credit) > Cfg.PoolEntries) ? WakeWidth'(Cfg.PoolEntries) : credit;
+  endfunction
+
+  assign credit_unused = credit_limit(wakes_left);
+  assign credit_used = credit_limit(wakes_left - 1'b1);
+  assign wakes_kept = push_woken ? credit_used : credit_unused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,8 +239,7 @@ module bxw_ingress_replay
         pool_window_q <= pool_window_q - 1'b1;
       end
       if (pool_release_i != '0 || pool_return_i || pool_window_q > WindowWidth'(1)) begin
-        pool_credit_q <= (32'(wakes_kept) > Cfg.PoolEntries) ? WakeWidth'(Cfg.PoolEntries) :
-            wakes_kept;
+        pool_credit_q <= wakes_kept;
       end else begin
         pool_credit_q <= '0;
       end
@@ -254,27 +284,46 @@ module bxw_ingress_replay
   end
 
   // occupancy
+  assign count_up   = count_q + 1'b1;
+  assign count_down = count_q - 1'b1;
+
   always_comb begin
     count_next = count_q;
     if (push_i && !pop_i) begin
-      count_next = count_q + 1'b1;
+      count_next = count_up;
     end else if (pop_i && !push_i) begin
-      count_next = count_q - 1'b1;
+      count_next = count_down;
     end
   end
 
-  // entries by what they wait for, after this cycle's push and pop
+  // The waiting flags are built from the stored entries, apart from the head and the tail, and
+  // push and pop are applied only in the last gates. The pushed op comes late from T3 and the
+  // pop follows the release of the head.
   always_comb begin
+    kept_classes = '0;
     for (int unsigned e = 0; e < Depth; e++) begin
-      replay_wait_e wait_reason;
-      logic         pushed;
-      pushed = push_i && tail_q == PointerWidth'(e);
-      wait_reason = pushed ? push_op_i.replay_wait : storage[e].replay_wait;
-      valid_next[e] = pushed || (valid_q[e] && !(pop_i && head_q == PointerWidth'(e)));
-      mshr_class_next[e] = valid_next[e] && wait_reason inside {WaitMshr, WaitPool};
-      evict_class_next[e] = valid_next[e] && wait_reason == WaitEvictJob;
-      slot_class_next[e] = valid_next[e] && wait_reason inside {WaitReadHold, WaitEvictJob};
-      sm_class_next[e] = valid_next[e] && wait_reason == WaitSm;
+      if (valid_q[e] && head_q != PointerWidth'(e) && tail_q != PointerWidth'(e)) begin
+        kept_classes = kept_classes | wait_classes(storage[e].replay_wait);
+      end
+    end
+  end
+
+  assign head_classes = valid_q[head_q] ? wait_classes(storage[head_q].replay_wait) : '0;
+  assign tail_classes = valid_q[tail_q] ? wait_classes(storage[tail_q].replay_wait) : '0;
+  assign ends_meet = head_q == tail_q;
+  assign head_stays = !pop_i && !(push_i && ends_meet);
+  assign tail_stays = !push_i && !(pop_i && ends_meet);
+
+  always_comb begin
+    classes_next = kept_classes;
+    if (head_stays) begin
+      classes_next = classes_next | head_classes;
+    end
+    if (tail_stays) begin
+      classes_next = classes_next | tail_classes;
+    end
+    if (push_i) begin
+      classes_next = classes_next | wait_classes(push_op_i.replay_wait);
     end
   end
 
@@ -287,16 +336,19 @@ module bxw_ingress_replay
       sm_waiting_q    <= 1'b0;
     end else begin
       count_q         <= count_next;
-      waiting_q       <= mshr_class_next != '0;
-      evict_waiting_q <= evict_class_next != '0;
-      slot_waiting_q  <= slot_class_next != '0;
-      sm_waiting_q    <= sm_class_next != '0;
+      waiting_q       <= classes_next.mshr;
+      evict_waiting_q <= classes_next.evict;
+      slot_waiting_q  <= classes_next.slot;
+      sm_waiting_q    <= classes_next.sm;
     end
   end
 
   // A pool wake offers the head in its own cycle, because the freed pool entry idles until a
-  // store takes it.
-  assign head_valid_o    = valid_q[head_q] && (released_q[head_q] || pool_woken[head_q]);
+  // store takes it. The head is first in the wake order and takes a wake whenever there is one,
+  // which spares the pop the count of wakes.
+  assign wakes_any       = pool_credit_q != '0 || pool_release_i != '0 || pool_return_i;
+  assign head_woken      = pool_waiting[head_q] && !released_q[head_q] && wakes_any;
+  assign head_valid_o    = valid_q[head_q] && (released_q[head_q] || head_woken);
   assign head_op_o       = storage[head_q];
   assign count_o         = count_q;
   assign waiting_o       = waiting_q;

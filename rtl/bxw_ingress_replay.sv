@@ -98,6 +98,7 @@ module bxw_ingress_replay
   logic                        push_pool;
   logic                        push_woken;
   logic     [   WakeWidth-1:0] wakes;
+  logic     [  CountWidth-1:0] pool_waiters;
   logic                        wakes_any;
   logic                        head_woken;
   logic     [   WakeWidth-1:0] wakes_left;
@@ -198,9 +199,11 @@ module bxw_ingress_replay
   assign wakes = pool_credit_q + WakeWidth'(pool_release_i) + WakeWidth'(pool_return_i);
   assign push_pool = CountPoolWakes && push_op_i.replay_wait == WaitPool;
 
+  // The waiting entries are counted from the head, which holds only registers. A wake count that
+  // comes late then meets one compare for each entry.
   always_comb begin
-    logic [WakeWidth-1:0] left;
-    left = wakes;
+    logic [CountWidth-1:0] ahead;
+    ahead = '0;
     pool_woken = '0;
     for (int unsigned offset = 0; offset < Depth; offset++) begin
       logic [PointerWidth:0] index;
@@ -208,14 +211,16 @@ module bxw_ingress_replay
       if (32'(index) >= Depth) begin
         index = index - (PointerWidth + 1)'(Depth);
       end
-      if (pool_waiting[index[PointerWidth-1:0]] && !released_q[index[PointerWidth-1:0]] &&
-          left != '0) begin
-        pool_woken[index[PointerWidth-1:0]] = 1'b1;
-        left = left - 1'b1;
+      if (pool_waiting[index[PointerWidth-1:0]] && !released_q[index[PointerWidth-1:0]]) begin
+        pool_woken[index[PointerWidth-1:0]] = 32'(ahead) < 32'(wakes);
+        ahead = ahead + 1'b1;
       end
     end
-    wakes_left = left;
+    pool_waiters = ahead;
   end
+
+  assign wakes_left = (32'(wakes) > 32'(pool_waiters)) ?
+      WakeWidth'(32'(wakes) - 32'(pool_waiters)) : '0;
 
   assign push_woken = push_i && push_pool && wakes_left != '0;
 

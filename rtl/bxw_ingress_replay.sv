@@ -138,12 +138,17 @@ module bxw_ingress_replay
   // order alone, keeps only later requests of its own sm behind it, so that it holds back no
   // other sm. An entry that waits for a shared resource still orders every sm.
   for (genvar e = 0; e < Depth; e++) begin : gen_order
-    logic older;
+    // The compares are kept as nets, so that synthesis builds the tree of hits behind them and
+    // does not fold them into it, which made the order match slower.
+    (* keep *)logic older;
+    (* keep *)logic line_equal;
+    logic candidate;
 
     assign older = seq_older(storage[e].seq, order_seq_i);
     assign sm_only[e] = storage[e].replay_wait inside {WaitSm, WaitCredit, WaitFill, WaitOrder};
-    assign order_hits[e] = valid_q[e] && storage[e].line == order_line_i && older &&
-        (!sm_only[e] || storage[e].req.sm == order_sm_i);
+    assign line_equal = storage[e].line == order_line_i;
+    assign candidate = valid_q[e] && line_equal && (!sm_only[e] || storage[e].req.sm == order_sm_i);
+    assign order_hits[e] = candidate && older;
     assign push_match[e] = valid_q[e] && storage[e].line == push_op_i.line &&
         (!sm_only[e] || storage[e].req.sm == push_op_i.req.sm);
   end

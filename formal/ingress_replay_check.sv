@@ -9,7 +9,6 @@ module ingress_replay_check
     input logic clk_i,
     input logic rst_ni,
     input logic push_i,
-    input logic spare_write_i,
     input op_t push_op_i,
     input logic unblock_i,
     input logic fill_end_i,
@@ -48,7 +47,6 @@ module ingress_replay_check
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .push_i           (push_i),
-      .write_i          (push_i || spare_write_i),
       .push_op_i        (push_op_i),
       .unblock_i        (unblock_i),
       .fill_end_i       (fill_end_i),
@@ -207,10 +205,6 @@ module ingress_replay_check
   // T3 pushes only with a free entry, so the queue never overflows
   a_push_room :
   assume property (@(posedge clk_i) disable iff (!rst_ni) !push_i || 32'(held_q) < Depth);
-
-  // the ingress writes every replay into the tail, which is free while an op is at T3
-  a_spare_write_room :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) !spare_write_i || 32'(held_q) < Depth);
 
   // the ingress arbiter takes only a released head
   a_pop_released :

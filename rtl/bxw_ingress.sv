@@ -226,10 +226,6 @@ module bxw_ingress
   assign hold_push = replay_valid_i && hold_wait;
   assign shared_push = replay_valid_i && !hold_wait;
 
-  // Both queues write every replay into their tail entry, and only the push makes it valid, so
-  // that the wide enables of the entries do not wait for the choice of queue. The op at T3 is live
-  // and holds a place in flight, so neither queue is full then.
-
   // A store woken for a freed pool entry that is sent back for another reason has left the entry
   // free, so its wake goes to the next store that waits for the pool.
   assign pool_return = retire_i && flight_head.pool_wake && replay_valid_i &&
@@ -313,7 +309,6 @@ module bxw_ingress
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .push_i         (shared_push),
-      .write_i        (replay_valid_i),
       .push_op_i      (replay_op_i),
       .unblock_i      (unblock_i),
       .pool_release_i (pool_release_i),
@@ -348,7 +343,6 @@ module bxw_ingress
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .push_i         (hold_push),
-      .write_i        (replay_valid_i),
       .push_op_i      (replay_op_i),
       .unblock_i      (hold_wake),
       .pool_release_i ('0),
@@ -571,11 +565,6 @@ module bxw_ingress
   hold_push_finds_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_push |-> 32'(hold_count) < HoldDepth)
   else $error("bxw_ingress: hold queue full at a push");
-
-  replay_finds_free_tails :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   replay_valid_i |-> 32'(hold_count) < HoldDepth && 32'(replay_count) < SharedDepth)
-  else $error("bxw_ingress: replay queue full at a replay");
 
   hold_leaves_with_shared_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_pop |-> new_issue_ok)

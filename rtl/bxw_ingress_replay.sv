@@ -12,9 +12,8 @@ module bxw_ingress_replay
     input logic clk_i,
     input logic rst_ni,
 
-    // operations sent back from t3, written to the free tail entry ahead of the push decision
+    // operations sent back from t3
     input logic push_i,
-    input logic write_i,
     input op_t  push_op_i,
 
     // release events from the mshr unit
@@ -283,10 +282,12 @@ module bxw_ingress_replay
     end
   end
 
-  // one register per entry, so synthesis keeps the queue as flops
+  // One register per entry, so synthesis keeps the queue as flops. The op at T3 is written into
+  // the tail entry whenever that entry is free and only a push makes it valid, so that the wide
+  // write enables do not wait for the T3 decision.
   for (genvar e = 0; e < Depth; e++) begin : gen_storage
     always_ff @(posedge clk_i) begin
-      if (write_i && tail_q == PointerWidth'(e)) begin
+      if (tail_q == PointerWidth'(e) && !valid_q[e]) begin
         storage[e] <= push_op_i;
       end else if (fill_end_i) begin
         storage[e] <= fill_end_mark(storage[e], 1'b1, fill_error_i, fill_end_line_i);
@@ -500,15 +501,6 @@ module bxw_ingress_replay
                      push_op_i.line != fill_end_line_i)
     else $error("bxw_ingress: fill waiter pushed in the cycle its fill ended");
   end
-
-  // a write without a push leaves an entry that stays empty
-  write_to_free_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !valid_q[tail_q])
-  else $error("bxw_ingress: replay entry overwritten at the tail");
-
-  push_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> write_i)
-  else $error("bxw_ingress: replay pushed without its op");
 
   no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (32'(count_q) < Depth))

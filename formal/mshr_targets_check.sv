@@ -99,6 +99,7 @@ module mshr_targets_check
       .write_index_i      (write_index_i),
       .write_lane_i       (write_lane),
       .write_store_data_i (write_store_data),
+      .pool_take_i        (write_valid_i && write_store_data),
       .write_target_i     (write_target_i),
       .write_data_i       (write_data),
       .pool_ok_o          (pool_ok),

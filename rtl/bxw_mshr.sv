@@ -274,6 +274,7 @@ module bxw_mshr
   logic      [     MshrIdWidth-1:0] write_index;
   logic      [   TargetIdWidth-1:0] write_lane;
   logic                             write_store_data;
+  logic                             pool_take;
   target_t                          write_target;
   logic      [      SectorBits-1:0] write_data;
   logic      [     MshrIdWidth-1:0] info_index;
@@ -692,19 +693,24 @@ module bxw_mshr
     end
   end
 
-  assign fill_valid_o     = stage_valid_q && !stage_skip_q;
-  assign fill_o.frame     = stage_frame_q;
-  assign fill_o.sector    = stage_sector_q;
-  assign fill_o.lanes     = stage_lanes_q;
-  assign fill_o.data      = {BeatsPerSector{stage_data_q}};
+  assign fill_valid_o = stage_valid_q && !stage_skip_q;
+  assign fill_o.frame = stage_frame_q;
+  assign fill_o.sector = stage_sector_q;
+  assign fill_o.lanes = stage_lanes_q;
+  assign fill_o.data = {BeatsPerSector{stage_data_q}};
 
   // target records and the injection engine
-  assign write_valid      = (alloc_valid_i && !alloc_i.targetless) || append_valid_i;
-  assign write_index      = alloc_valid_i ? alloc_index_o : append_index;
-  assign write_lane       = alloc_valid_i ? '0 : TargetIdWidth'(count_q[append_index]);
+  assign write_valid = (alloc_valid_i && !alloc_i.targetless) || append_valid_i;
+  assign write_index = alloc_valid_i ? alloc_index_o : append_index;
+  assign write_lane = alloc_valid_i ? '0 : TargetIdWidth'(count_q[append_index]);
   assign write_store_data = alloc_valid_i ? alloc_i.store_data : append_i.store_data;
-  assign write_target     = alloc_valid_i ? alloc_i.target : append_i.target;
-  assign write_data       = alloc_valid_i ? alloc_i.data : append_i.data;
+  assign write_target = alloc_valid_i ? alloc_i.target : append_i.target;
+  assign write_data = alloc_valid_i ? alloc_i.data : append_i.data;
+
+  // The pool registers get a take of their own, apart from the write enables of the macros, whose
+  // pins load the shared net heavily.
+  assign pool_take = (alloc_valid_i && !alloc_i.targetless && alloc_i.store_data) ||
+                     (!alloc_valid_i && append_valid_i && append_i.store_data);
 
   bxw_mshr_targets #(
       .Cfg  (Cfg),
@@ -716,6 +722,7 @@ module bxw_mshr
       .write_index_i      (write_index),
       .write_lane_i       (write_lane),
       .write_store_data_i (write_store_data),
+      .pool_take_i        (pool_take),
       .write_target_i     (write_target),
       .write_data_i       (write_data),
       .pool_ok_o          (pool_ok_o),

@@ -18,6 +18,8 @@ module bxw_mshr_targets
     input logic                        write_store_data_i,
     input target_t                     write_target_i,
     input logic    [   SectorBits-1:0] write_data_i,
+    // the same as a write with store data, for the pool registers
+    input logic                        pool_take_i,
 
     // store-data pool
     output logic                   pool_ok_o,
@@ -239,7 +241,7 @@ module bxw_mshr_targets
       .re_i     (seq_emit && seq_record.store_data),
       .raddr_i  (seq_record.target.pool[PoolIdWidth-1:0]),
       .rdata_o  (pool_rdata),
-      .we_i     (write_valid_i && write_store_data_i),
+      .we_i     (pool_taken),
       .lane_we_i(1'b1),
       .waddr_i  (write_target_i.pool[PoolIdWidth-1:0]),
       .wdata_i  (write_data_i)
@@ -249,8 +251,7 @@ module bxw_mshr_targets
   // when the last target is read out of the word, since the data of every store target has then
   // been read, or when a failed fill frees the entry without targets.
   for (genvar p = 0; p < PoolEntries; p++) begin : gen_pool
-    assign pool_take[p] = write_valid_i && write_store_data_i &&
-        write_target_i.pool[PoolIdWidth-1:0] == PoolIdWidth'(p);
+    assign pool_take[p] = pool_take_i && write_target_i.pool[PoolIdWidth-1:0] == PoolIdWidth'(p);
     assign pool_release[p] = pool_owned_q[p] &&
         ((free_valid_i && pool_owner_q[p] == free_index_i) ||
          (seq_emit_last && pool_owner_q[p] == seq_index_q));
@@ -279,7 +280,8 @@ module bxw_mshr_targets
 
   // Two offers are kept in registers and refilled from the registered map, so
   // the take from t3 only chooses between them. A released entry can be offered
-  // one cycle after it returns to the map.
+  // one cycle after it returns to the map. The registers follow the take input, which
+  // equals pool_taken without the load of the macro pins.
   assign pool_taken = write_valid_i && write_store_data_i;
 
   always_comb begin
@@ -314,7 +316,7 @@ module bxw_mshr_targets
     end else begin
       pool_free_q  <= pool_free_next;
       pool_freed_q <= |pool_release;
-      if (pool_taken) begin
+      if (pool_take_i) begin
         pool_ok_q        <= pool_second_ok_q || pool_spare_ok;
         pool_index_q     <= pool_second_ok_q ? pool_second_q : pool_spare_first;
         pool_second_ok_q <= pool_second_ok_q && pool_spare_ok;
@@ -703,6 +705,11 @@ module bxw_mshr_targets
   end
 
 `ifndef SYNTHESIS
+  pool_take_matches_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pool_take_i == pool_taken)
+  else $error("bxw_mshr: pool take differs from a write with store data");
+
   // targets as written, and the lane each entry serves next
   logic [ReqTagWidth-1:0] written_tag_q[Mshrs][Targets];
   logic [Targets-1:0] written_update_q[Mshrs];

@@ -1028,6 +1028,23 @@ Tests
        follows L's last acknowledge, and the atomic returns the old word.
        Every sector then holds its store and sector 3 the sum
      - Invalidations (jobs); System-scope atomics
+   * - ``replay_queues_full``
+     - SM 0 tracks eight job lines and two lines of every other SM, every
+       MSHR waits for a fill that memory holds back, and SM 0 keeps its
+       invalidations after SM 1's stores to the job lines. Every SM then
+       sends seven stores, atomics and reads that must wait, for SM 0's
+       admission or for a read slot. The last two SMs also fill the
+       store-data pool with stores queued on their held fills, and then send
+       one store that waits for the pool and one miss that waits for an
+       MSHR. Every SM must have at least six of these requests accepted and
+       unanswered at one instant, four in the slice and two in its port
+       queue, and none of them may be answered before its release.
+       Half the fills are then released, SM 0 holds its invalidations in
+       150-cycle spells with 40-cycle gaps, and the other fills are released,
+       500 cycles apart, while random traffic arrives. Every request must be
+       answered within 20,000 cycles of the last release, and the memory
+       image is checked
+     - Requests (waiting places); Budget; Link credits
 
 Measurements
 ------------

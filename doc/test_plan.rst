@@ -1031,17 +1031,21 @@ Tests
    * - ``replay_queues_full``
      - SM 0 tracks eight job lines and two lines of every other SM, every
        MSHR waits for a fill that memory holds back, and SM 0 keeps its
-       invalidations after SM 1's stores to the job lines. Every SM then
-       sends seven stores, atomics and reads that must wait, for SM 0's
-       admission or for a read slot. The last two SMs also fill the
-       store-data pool with stores queued on their held fills, and then send
-       one store that waits for the pool and one miss that waits for an
-       MSHR. Every SM must have at least six of these requests accepted and
-       unanswered at one instant, four in the slice and two in its port
-       queue, and none of them may be answered before its release.
-       Half the fills are then released, SM 0 holds its invalidations in
-       150-cycle spells with 40-cycle gaps, and the other fills are released,
-       500 cycles apart, while random traffic arrives. Every request must be
+       invalidations after SM 1's stores to the job lines. Every SM but the
+       last two then sends seven stores, atomics and reads that must wait,
+       for SM 0's admission or for a read slot, and the last two send two.
+       Once these wait, the last two SMs fill the store-data pool with
+       stores queued on their own held fills, which must all be accepted
+       within two windows (512 cycles at the reset value of ``WINDOW``),
+       because each waiting request tries again at most once per window
+       while nothing can unblock it. Each of them then sends a store that
+       waits for the pool, a miss that waits for an MSHR and three more
+       requests. Every SM must have at least six counted requests accepted
+       and unanswered at one instant, four in the slice and two in its port
+       queue, and none of them may be answered before its release. Half the
+       fills are then released, SM 0 holds its invalidations in 150-cycle
+       spells with 40-cycle gaps, and the other fills are released, 500
+       cycles apart, while random traffic arrives. Every request must be
        answered within 20,000 cycles of the last release, and the memory
        image is checked
      - Requests (waiting places); Budget; Link credits

@@ -1447,12 +1447,12 @@ and the README.
      - Small
    * - Lines
      - at least 90%
-     - 99.9% (1,450 of 1,452)
-     - 99.9% (1,450 of 1,452)
+     - 99.9% (1,439 of 1,441)
+     - 99.9% (1,439 of 1,441)
    * - Branches
      - at least 90%
-     - 99.0% (1,236 of 1,248)
-     - 99.3% (1,241 of 1,250)
+     - 99.0% (1,248 of 1,260)
+     - 99.4% (1,254 of 1,262)
    * - Cover points reached
      - every point, or listed
      - 35 of 36
@@ -1461,15 +1461,13 @@ and the README.
 The two missed lines, in both builds, are the arms for the offsets 0 and 1 of
 the function ``at_least`` in ``bxw_binv_send``, which the report counts
 apart from its calls. The missed branches are those two arms and one or two
-arms each in ``bxw_data``,
-``bxw_ingress`` (the small build, whose one group never moves the credit
-ranks), ``bxw_ingress_replay`` (the pointer wrap, which the hold queue of 32
-and 128 entries never reaches, and the limit of kept pool wakes),
-``bxw_mem_atomic``, ``bxw_mshr_system``, ``bxw_mshr_targets``,
-``bxw_mshr_wb_buffer``, ``bxw_tagpipe_decide`` (in the large build, the wait
-for an issue credit, which 24 credits never run out of in its tests, and a
-system-scope store without a write-through entry) and ``bxw_fifo``, and the
-report lists them with ``DV_COVER_ARGS=--missed N``.
+arms each in ``bxw_data``, ``bxw_ingress_replay`` (the pointer wrap, which
+the hold queue of 32 and 128 entries never reaches), ``bxw_mem_atomic``,
+``bxw_mshr_system``, ``bxw_mshr_targets``, ``bxw_fifo``, and in the large
+build ``bxw_mshr_wb_buffer`` and ``bxw_tagpipe_decide`` (the wait for an
+issue credit, which 24 credits never run out of in its tests, and a
+system-scope store without a write-through entry). The report lists them
+with ``DV_COVER_ARGS=--missed N``.
 ``cp_evict_sm_out_of_credits`` is reached in the small build only.
 ``cp_job_done_line_live`` is reached three times in the large build and four
 times in the small one. Over both builds, 538 points of assertion code, 80 of

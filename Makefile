@@ -21,7 +21,7 @@ SDC := syn/bxw.sdc
 # a variable that a missing fragment should have defined stops its target only
 need = $(if $(strip $($(1))),,$(error $(1) is not defined: $(2) is missing))
 
-.PHONY: ci lint elab synth synth-l1 pnr pnr-top gate-synth gate-test gate-xcheck mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab synth synth-slice synth-l1 pnr gate-synth gate-test gate-xcheck mutants regs-header regs-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # coverage and formal run side by side; the test summary is repeated last, so
 # the closing line counts the tests
@@ -74,60 +74,54 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call need,ELAB_CHECK,tools/tools.mk)
 	$(ELAB_CHECK) --top $(or $(TOP_$*),$(TOP)) $* rtl/bxw_$*.f $(BUILD_DIR)/elab/$*
 
+# the large builds of the slice and of the sm l1, timed against the same clock
+# and port delays; each is judged by the estimate of its layout
+SYNTH_BLOCKS := slice l1
+
 synth:
+	@status=0; $(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_BLOCKS)) || status=1; exit $$status
+
+synth-slice:
 	$(call need,SYNTH_RUN,tools/tools.mk)
 	$(SYNTH_RUN) rtl/bxw_large.f $(SDC) $(BUILD_DIR)/synth
 
-# the sm l1's large build, timed against the same clock and port delays
 synth-l1:
 	$(call need,SYNTH_RUN,tools/tools.mk)
 	$(SYNTH_RUN) --top bxw_l1_top rtl/bxw_l1_large.f $(SDC) $(BUILD_DIR)/synth-l1
 
-# layout of the small build, unit by unit: make pnr UNIT="binv epoch" PNR_JOBS=2
-PNR_UNITS := ingress tagpipe binv share mshr data resp epoch mem
-UNIT ?= $(PNR_UNITS)
+# layout of the small builds of the slice and of the sm l1, each whole:
+# make pnr BLOCK=l1
+PNR_BLOCKS := slice l1
+BLOCK ?= $(PNR_BLOCKS)
 PNR_JOBS ?= 2
-PNR_CORES ?= 3
 PNR_BUILD := $(BUILD_DIR)/pnr
-PNR_PARAMETERS_resp := Sources=3
+PNR_TOP_slice := bxw_top
+PNR_TOP_l1 := bxw_l1_top
+PNR_FILES_slice := rtl/bxw_small.f
+PNR_FILES_l1 := rtl/bxw_l1_small.f
+PNR_CORES_slice ?= 6
+PNR_CORES_l1 ?= 2
 
 pnr:
-	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(UNIT)) || status=1; \
-	python3 syn/pnr/check.py $(addprefix $(PNR_BUILD)/,$(UNIT)) || status=1; \
-	$(MAKE) --no-print-directory pnr-top || status=1; exit $$status
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(BLOCK)) || status=1; \
+	python3 syn/pnr/check.py $(addprefix $(PNR_BUILD)/,$(BLOCK)) || status=1; exit $$status
 
-# timing of the small build assembled from the routed units; a unit named in
-# PNR_STANDINS is timed from its synthesized module instead
-PNR_TOP := $(PNR_BUILD)/top
-PNR_STANDINS ?= tagpipe
-
-pnr-top:
-	$(call need,SYNTH_RUN,tools/tools.mk)
-	$(call need,PNR_STA,tools/pnr.mk)
-	rm -rf $(PNR_TOP)
-	@mkdir -p $(PNR_TOP)
-	$(SYNTH_RUN) --netlist-only --threads $(PNR_CORES) $(addprefix --keep bxw_,$(PNR_UNITS)) \
-	  rtl/bxw_small.f $(SDC) $(PNR_TOP)/synth > $(PNR_TOP)/synth.out 2>&1 || \
-	  { tail -20 $(PNR_TOP)/synth.out; exit 1; }
-	python3 syn/pnr/assemble.py --build $(PNR_BUILD) --units "$(PNR_UNITS)" --standins "$(PNR_STANDINS)" \
-	  --sta "$(PNR_STA)" --sdc $(SDC)
-
-pnr-unit-%:
+pnr-block-%:
 	$(call need,SYNTH_RUN,tools/tools.mk)
 	$(call need,PNR_FLOW,tools/pnr.mk)
 	$(call need,PNR_EXE,the router on PATH)
 	$(call need,EQUIV_RUN,tools/pnr.mk)
+	$(call need,PNR_TOP_$*,a block of PNR_BLOCKS)
 	rm -rf $(PNR_BUILD)/$*
 	@mkdir -p $(PNR_BUILD)/$*
-	@# the routed slack is judged by check.py, so a unit that misses in synthesis is still laid out
-	$(SYNTH_RUN) --netlist-only --top bxw_$* --threads $(PNR_CORES) $(addprefix --parameter ,$(PNR_PARAMETERS_$*)) \
-	  rtl/bxw_small.f $(SDC) $(PNR_BUILD)/$*/synth > $(PNR_BUILD)/$*/synth.out 2>&1 || \
+	@# the routed slack is judged by check.py, so a block that misses in synthesis is still laid out
+	$(SYNTH_RUN) --netlist-only --top $(PNR_TOP_$*) --threads $(PNR_CORES_$*) \
+	  $(PNR_FILES_$*) $(SDC) $(PNR_BUILD)/$*/synth > $(PNR_BUILD)/$*/synth.out 2>&1 || \
 	  { tail -20 $(PNR_BUILD)/$*/synth.out; exit 1; }
-	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$* NUM_CORES=$(PNR_CORES) \
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk BLOCK=$* DESIGN_TOP=$(PNR_TOP_$*) NUM_CORES=$(PNR_CORES_$*) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/flow.log; exit 1; }
-	$(EQUIV_RUN) --top bxw_$* --threads $(PNR_CORES) --hints $(PNR_BUILD)/$*/synth/stages \
-	  $(addprefix --parameter ,$(PNR_PARAMETERS_$*)) rtl/bxw_small.f \
-	  $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/equiv
+	$(EQUIV_RUN) --top $(PNR_TOP_$*) --threads $(PNR_CORES_$*) --hints $(PNR_BUILD)/$*/synth/stages \
+	  $(PNR_FILES_$*) $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/equiv
 
 # gate-level checks on the synthesized small build, with the kit's cell models
 # and the macro models of dv/gate

@@ -49,46 +49,46 @@ def layout_minutes(log_dir, problems):
     return total / 60
 
 
-def check_unit(unit_dir):
-    unit = unit_dir.name
+def check_block(block_dir):
+    block = block_dir.name
     problems = []
-    reports = unit_dir / "reports" / "asap7" / unit / "base"
+    reports = block_dir / "reports" / "asap7" / block / "base"
     needed = {
-        "figures": reports / "unit_checks.txt",
+        "figures": reports / "block_checks.txt",
         "drc": reports / "5_route_drc.rpt",
-        "netlist": unit_dir / "results" / "asap7" / unit / "base" / "6_final.v",
-        "equivalence": unit_dir / "equiv" / "result.txt",
+        "netlist": block_dir / "results" / "asap7" / block / "base" / "6_final.v",
+        "equivalence": block_dir / "equiv" / "result.txt",
     }
     for name, path in needed.items():
         if not path.is_file():
-            problems.append(f"{unit}: {name} report {path} is missing")
+            problems.append(f"{block}: {name} report {path} is missing")
     if problems:
         routed = ""
         if needed["drc"].is_file():
             routed = f", {count_drc(needed['drc'], problems)} routing DRC violations"
-        return problems, f"{unit:8s} not complete{routed}"
+        return problems, f"{block:8s} not complete{routed}"
 
     figures = read_figures(needed["figures"], problems)
     drc = count_drc(needed["drc"], problems)
-    minutes = layout_minutes(unit_dir / "logs" / "asap7" / unit / "base", problems)
+    minutes = layout_minutes(block_dir / "logs" / "asap7" / block / "base", problems)
     equiv_line = needed["equivalence"].read_text().strip()
     equiv = EQUIV.match(equiv_line)
     if not equiv:
-        problems.append(f"{unit}: unparsed equivalence result: {equiv_line}")
+        problems.append(f"{block}: unparsed equivalence result: {equiv_line}")
     elif equiv.group(1) != "pass" or equiv.group(2) != "0":
-        problems.append(f"{unit}: equivalence {equiv_line}")
+        problems.append(f"{block}: equivalence {equiv_line}")
     if problems:
-        return problems, f"{unit:8s} reports not understood"
+        return problems, f"{block:8s} reports not understood"
 
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             if figures[(kind, corner)] < 0:
-                problems.append(f"{unit}: negative {kind} slack at {corner}: {figures[(kind, corner)]} ps")
+                problems.append(f"{block}: negative {kind} slack at {corner}: {figures[(kind, corner)]} ps")
     if drc:
-        problems.append(f"{unit}: {drc} routing DRC violations")
+        problems.append(f"{block}: {drc} routing DRC violations")
     if figures["unrouted_nets"]:
-        problems.append(f"{unit}: {figures['unrouted_nets']:.0f} unrouted nets")
-    line = (f"{unit:8s} {figures['cells']:8.0f} {figures['area_um2']:10.1f}"
+        problems.append(f"{block}: {figures['unrouted_nets']:.0f} unrouted nets")
+    line = (f"{block:8s} {figures['cells']:8.0f} {figures['area_um2']:10.1f}"
             + "".join(f" {figures[(kind, c)]:8.1f}" for c in CORNERS for kind in ("setup", "hold"))
             + f" {drc:5d} {figures['unrouted_nets']:8.0f} {equiv.group(1):>6s} {minutes:7.1f} {int(equiv.group(3)) / 60:6.1f}")
     return problems, line
@@ -96,14 +96,14 @@ def check_unit(unit_dir):
 
 def main():
     if len(sys.argv) < 2:
-        print("usage: check.py UNIT_BUILD_DIR...")
+        print("usage: check.py BLOCK_BUILD_DIR...")
         return 1
-    print(f"{'unit':8s} {'cells':>8s} {'area_um2':>10s}"
+    print(f"{'block':8s} {'cells':>8s} {'area_um2':>10s}"
           + "".join(f" {kind + '_' + c:>8s}" for c in CORNERS for kind in ("setup", "hold"))
           + f" {'drc':>5s} {'unrouted':>8s} {'equiv':>6s} {'lay_min':>7s} {'eq_min':>6s}")
     failed = []
     for name in sys.argv[1:]:
-        problems, line = check_unit(Path(name))
+        problems, line = check_block(Path(name))
         print(line)
         for problem in problems:
             print(f"  {problem}")
@@ -112,7 +112,7 @@ def main():
     if failed:
         print(f"FAIL: {' '.join(failed)}")
         return 1
-    print("PASS: every unit routed, clean and equal to its RTL, with no negative slack")
+    print("PASS: every block routed, clean and equal to its RTL, with no negative slack")
     return 0
 
 

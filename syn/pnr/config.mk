@@ -1,21 +1,24 @@
-ifeq ($(strip $(UNIT)),)
-$(error UNIT is not set, as in UNIT=binv)
+ifeq ($(strip $(BLOCK)),)
+$(error BLOCK is not set, as in BLOCK=l1)
+endif
+ifeq ($(strip $(DESIGN_TOP)),)
+$(error DESIGN_TOP is not set, as in DESIGN_TOP=bxw_l1_top)
 endif
 
 PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 PROJECT_DIR := $(abspath $(PNR_CONFIG_DIR)/../..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = bxw_$(UNIT)
-export DESIGN_NICKNAME = $(UNIT)
-export WORK_HOME = $(PROJECT_DIR)/build/pnr/$(UNIT)
+export DESIGN_NAME = $(DESIGN_TOP)
+export DESIGN_NICKNAME = $(BLOCK)
+export WORK_HOME = $(PROJECT_DIR)/build/pnr/$(BLOCK)
 
 # the netlist of synthesis stands in for the flow's own
-export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/bxw_$(UNIT).v
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/$(DESIGN_TOP).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(PROJECT_DIR)/syn/bxw.sdc
 
-# ram macros that the wrappers placed in this unit
+# ram macros that the wrappers placed in this block
 PNR_MACROS := $(sort $(shell grep -ohE '^ *(fakeram7|fakeregfile)_[0-9]+x[0-9]+ ' $(SYNTH_NETLIST_FILES) 2>/dev/null))
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -33,13 +36,6 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 20
-
-# The tag pipeline has more than 5,000 ports, mostly the replay entry lines it
-# compares, which do not fit on the perimeter of a die at the default
-# utilization.
-ifeq ($(UNIT),tagpipe)
-export CORE_UTILIZATION = 35
-endif
 
 # port delays from the clock tree, and the repair after it
 export SKIP_CTS_REPAIR_TIMING = 1

@@ -25,7 +25,7 @@ foreach net [$block getNets] {
   }
 }
 
-set figures [open $::env(REPORTS_DIR)/unit_checks.txt w]
+set figures [open $::env(REPORTS_DIR)/block_checks.txt w]
 puts $figures "cells $cells"
 puts $figures "area_um2 [format %.1f $area]"
 foreach corner $::env(CORNERS) {
@@ -39,7 +39,7 @@ foreach name [lrange $unrouted 0 19] {
 close $figures
 
 # worst paths of each corner, for the designers
-set paths $::env(REPORTS_DIR)/unit_paths.rpt
+set paths $::env(REPORTS_DIR)/block_paths.rpt
 close [open $paths w]
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {

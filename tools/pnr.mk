@@ -7,9 +7,6 @@ PNR_EXE := $(shell command -v $(PNR))
 PNR_FLOW ?= env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(PNR_EXE)
 
-# static timing with OpenROAD's commands: PNR_STA SCRIPT, inputs in the environment
-PNR_STA ?= $(PNR_EXE) -exit
-
 # equivalence of a routed netlist: EQUIV_RUN --top T [--parameter P=V] FILE_LIST NETLIST OUT_DIR
 EQUIV_RUN ?= python3 $(PNR_TOOLS_DIR)/equiv_job.py --synth-tool "$(SYNTH)" --equiv-tool "$(EQUIV)"
 

@@ -17,10 +17,12 @@ module bxw_ram_1r1w #(
 
   localparam int unsigned FlopLimitBits = 4096;
 
-  // asap7 fakeregfile shapes, lanes through the bit write mask
-  localparam int unsigned Shapes = 3;
-  localparam int unsigned ShapeDepth[Shapes] = '{32, 64, 128};
-  localparam int unsigned ShapeWidth[Shapes] = '{46, 64, 64};
+  // asap7 fakeregfile shapes, lanes through the bit write mask. The 128x64
+  // shape is left out: its M4 supply rails end 48 nm from its edges, next to
+  // its pins, and the router leaves spacing violations wherever it is placed.
+  localparam int unsigned Shapes = 2;
+  localparam int unsigned ShapeDepth[Shapes] = '{32, 64};
+  localparam int unsigned ShapeWidth[Shapes] = '{46, 64};
 
   // take the fewest macros among shapes that use at least three quarters of
   // their bits, or the fewest wasted bits when no shape does
@@ -176,22 +178,9 @@ module bxw_ram_1r1w #(
                 .wmask_in (mask)
             );
           end
-          1: begin : gen_64x64
-            fakeregfile_64x64 u_macro (
-                .rclk     (clk_i),
-                .ren_in   (read_enable),
-                .raddr_in (macro_raddr),
-                .rdata_out(rd),
-                .wclk     (clk_i),
-                .wen_in   (write_enable),
-                .waddr_in (macro_waddr),
-                .wdata_in (wd),
-                .wmask_in (mask)
-            );
-          end
           default:
-          begin : gen_128x64
-            fakeregfile_128x64 u_macro (
+          begin : gen_64x64
+            fakeregfile_64x64 u_macro (
                 .rclk     (clk_i),
                 .ren_in   (read_enable),
                 .raddr_in (macro_raddr),

@@ -81,10 +81,16 @@ module bxw_l1_port
   logic      [QueueCountWidth-1:0] queue_count;
   logic                            queue_almost_full;
   // verilator lint_on UNUSEDSIGNAL
-  logic                            offer_victim;
-  logic                            offered_q;
-  logic                            offered_victim_q;
+  logic                            queue_push;
+  logic                            pipe_valid;
+  logic                            out_free;
+  logic                            take_victim;
+  logic                            take_pipe;
+  logic                            bypass;
   logic                            victim_turn_q;
+  logic                            out_valid_q;
+  logic                            out_victim_q;
+  req_t                            out_q;
   logic                            req_accept;
 
   held_rsp_t                       rsp_incoming;
@@ -126,7 +132,7 @@ module bxw_l1_port
   ) u_queue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_i       (push_valid_i),
+      .push_i       (queue_push),
       .data_i       (push_i),
       .full_o       (queue_full),
       .pop_i        (queue_pop),
@@ -137,38 +143,49 @@ module bxw_l1_port
   );
 
   // slice request port
-  // A request offered and not taken stays offered, so the victim fill and the
-  // queue head alternate only between transfers.
-  always_comb begin
-    if (offered_q) begin
-      offer_victim = offered_victim_q;
-    end else if (vf_valid_i && !queue_empty) begin
-      offer_victim = victim_turn_q;
-    end else begin
-      offer_victim = vf_valid_i;
-    end
-  end
-
-  assign req_valid_o = offer_victim ? vf_valid_i : !queue_empty;
-  assign req_o       = offer_victim ? vf_i : queue_head;
-  assign req_accept  = req_valid_o && req_ready_i;
-  assign queue_pop   = req_accept && !offer_victim;
-  assign vf_ready_o  = req_ready_i && offer_victim;
-  assign slot_free_o = queue_pop;
+  // The request port is driven from a register to keep the slice request off
+  // the paths through the queue head and victim choice. A pipeline request
+  // that finds the queue empty and the register free is written straight into
+  // the register, so it leaves in the cycle after its push, as from the queue.
+  assign pipe_valid = !queue_empty || push_valid_i;
+  assign out_free = !out_valid_q || req_ready_i;
+  assign take_victim = out_free && vf_valid_i && (!pipe_valid || victim_turn_q);
+  assign take_pipe = out_free && pipe_valid && !take_victim;
+  assign bypass = take_pipe && queue_empty;
+  assign queue_push = push_valid_i && !bypass;
+  assign queue_pop = take_pipe && !queue_empty;
+  assign vf_ready_o = take_victim;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offered_q        <= 1'b0;
-      offered_victim_q <= 1'b0;
-      victim_turn_q    <= 1'b0;
-    end else begin
-      offered_q        <= req_valid_o && !req_ready_i;
-      offered_victim_q <= offer_victim;
-      if (req_accept) begin
-        victim_turn_q <= !offer_victim;
+      out_valid_q   <= 1'b0;
+      out_victim_q  <= 1'b0;
+      victim_turn_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q  <= take_victim || take_pipe;
+      out_victim_q <= take_victim;
+      if (take_victim || take_pipe) begin
+        victim_turn_q <= !take_victim;
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (take_victim) begin
+      out_q <= vf_i;
+    end else if (queue_pop) begin
+      out_q <= queue_head;
+    end else if (bypass) begin
+      out_q <= push_i;
+    end
+  end
+
+  assign req_valid_o = out_valid_q;
+  assign req_o       = out_q;
+  assign req_accept  = req_valid_o && req_ready_i;
+
+  // a queue slot counts until its request is taken by the slice
+  assign slot_free_o = req_accept && !out_victim_q;
 
   // response skid buffer
   // The ready is a flop set from the count after this cycle's push and pop,
@@ -359,7 +376,7 @@ module bxw_l1_port
 
   // request queue
   queue_never_full_at_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> !queue_full)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> !queue_full)
   else $error("bxw_l1_port: push into a full request queue");
 
   request_held_until_taken :

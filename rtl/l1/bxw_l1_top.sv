@@ -428,7 +428,32 @@ module bxw_l1_top
     assert property (@(posedge clk_i) disable iff (!rst_n)
       req_stalled_q |-> req_valid_o[port] && req_o[port] == req_offered_q)
     else $error("bxw_l1_top: request withdrawn on port %0d", port);
+
+    req_carries_sm_id :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      req_valid_o[port] |-> req_o[port].sm == sm_id_i)
+    else $error("bxw_l1_top: request on port %0d carries sm %0d", port, $sampled(req_o[port].sm));
   end
+
+  // the strap holds still once reset is released
+  logic                 sm_id_seen_q;
+  logic [SmIdWidth-1:0] sm_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sm_id_seen_q <= 1'b0;
+    end else begin
+      sm_id_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sm_id_q <= sm_id_i;
+  end
+
+  sm_id_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_n) sm_id_seen_q |-> sm_id_i == sm_id_q)
+  else $error("bxw_l1_top: sm_id_i changed out of reset");
 
   miss_entries_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_n)

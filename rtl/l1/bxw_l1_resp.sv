@@ -48,7 +48,6 @@ module bxw_l1_resp
   localparam int unsigned SourceIndexWidth = $clog2(Sources);
   localparam int unsigned PortIndexWidth = (Cfg.SlicePorts > 1) ? $clog2(Cfg.SlicePorts) : 1;
   localparam int unsigned OutputDepth = 2;
-  localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
   localparam int unsigned QueueCountWidth = $clog2(Cfg.RspSlots + 1);
   localparam int unsigned StoreIdWidth = $clog2(Cfg.StoreEntries);
   // four pipeline stages and the output buffer hold operations outside the
@@ -85,12 +84,12 @@ module bxw_l1_resp
   sm_rsp_t                             chosen_rsp;
   logic                                output_accept;
   logic                                output_push;
-  logic                                output_full;
-  logic                                output_empty;
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [OutputCountWidth-1:0] output_count;
-  logic                                output_almost_full;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                                output_pop;
+  logic                                output_to_head;
+  logic                                output_head_valid_q;
+  logic                                output_spare_valid_q;
+  sm_rsp_t                             output_head_q;
+  sm_rsp_t                             output_spare_q;
 
   logic         [  Cfg.SlicePorts-1:0] port_valid;
   logic         [  Cfg.SlicePorts-1:0] port_grant;
@@ -104,7 +103,7 @@ module bxw_l1_resp
   logic                                store_taken;
   logic                                store_error;
 
-  store_entry_t                        table_q            [Cfg.StoreEntries];
+  store_entry_t                        table_q              [Cfg.StoreEntries];
   logic         [Cfg.StoreEntries-1:0] table_live_q;
   logic         [    StoreIdWidth-1:0] free_index;
   logic         [Cfg.StoreEntries-1:0] alloc_onehot;
@@ -230,27 +229,39 @@ module bxw_l1_resp
   end
 
   // output buffer
-  // The valid comes from the registered count and never from the ready.
-  assign output_accept = !output_full;
-  assign output_push   = (source_valid != '0) && output_accept;
+  // Two entries, a head and a spare. The head is a register of its own, so
+  // sm_rsp_o comes straight from flops, and the valid never depends on the
+  // ready.
+  assign output_accept  = !output_spare_valid_q;
+  assign output_push    = (source_valid != '0) && output_accept;
+  assign output_pop     = sm_rsp_valid_o && sm_rsp_ready_i;
+  assign output_to_head = output_push && (!output_head_valid_q || output_pop);
 
-  bxw_fifo #(
-      .T    (sm_rsp_t),
-      .Depth(OutputDepth)
-  ) u_output (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (output_push),
-      .data_i       (chosen_rsp),
-      .full_o       (output_full),
-      .pop_i        (sm_rsp_valid_o && sm_rsp_ready_i),
-      .data_o       (sm_rsp_o),
-      .empty_o      (output_empty),
-      .count_o      (output_count),
-      .almost_full_o(output_almost_full)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      output_head_valid_q  <= 1'b0;
+      output_spare_valid_q <= 1'b0;
+    end else begin
+      output_head_valid_q <= output_push || output_spare_valid_q ||
+          (output_head_valid_q && !output_pop);
+      output_spare_valid_q <= (output_spare_valid_q && !output_pop) ||
+          (output_push && !output_to_head);
+    end
+  end
 
-  assign sm_rsp_valid_o = !output_empty;
+  always_ff @(posedge clk_i) begin
+    if (output_pop && output_spare_valid_q) begin
+      output_head_q <= output_spare_q;
+    end else if (output_to_head) begin
+      output_head_q <= chosen_rsp;
+    end
+    if (output_push && !output_to_head) begin
+      output_spare_q <= chosen_rsp;
+    end
+  end
+
+  assign sm_rsp_valid_o = output_head_valid_q;
+  assign sm_rsp_o = output_head_q;
 
   // store table
   always_comb begin
@@ -360,6 +371,11 @@ module bxw_l1_resp
       accepted
   ) && (output_push == (accepted != '0)))
   else $error("bxw_l1_resp: more than one response taken in a cycle");
+
+  spare_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   output_spare_valid_q |-> output_head_valid_q)
+  else $error("bxw_l1_resp: output spare held without a head");
 
   no_reserved_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -25,10 +25,12 @@ Unit               Contents
 ``bxw_l1_data``    Four sector-interleaved single-port banks, store
                    read-modify-write, fill writes, victim read-out and the
                    victim-fill buffer
-``bxw_l1_port``    One per slice port: request queue, response skid buffer,
-                   invalidation buffer, acknowledges, credits, epoch
-``bxw_l1_resp``    SM response arbitration, P3 response queue, store and
-                   atomic table, outstanding count for fences
+``bxw_l1_port``    One per slice port: request queue and request register,
+                   response skid buffer, invalidation buffer, acknowledges,
+                   credits, epoch
+``bxw_l1_resp``    SM response arbitration, P3 response queue, output
+                   buffer, store and atomic table, outstanding count for
+                   fences
 =================  ==========================================================
 
 Pipeline
@@ -124,6 +126,36 @@ lands at the latest in the cycle after that handshake, which is no later than
 the cycle in which the fill enters the fill buffer. An acquire can meet an
 entry whose loads have all been answered and whose fill has not been
 installed, and its mark keeps that fill from installing.
+
+Registered outputs
+~~~~~~~~~~~~~~~~~~
+
+Every output of ``bxw_l1_top`` is driven from a flop. No input reaches an
+output through logic, and a path from a register to an output has only the
+clock-to-output delay of its flop to fit into the output budget of the SDC.
+
+Each slice port sends its requests from a request register. The register is
+loaded whenever it is empty or the slice takes its request, with a victim fill
+or a pipeline request, and the two take turns when both wait. A pipeline
+request that finds the request queue empty and the register free is written
+into the register in the cycle of its push, so it is offered in the next
+cycle, as it would be from the head of the queue. Otherwise it waits in the
+queue. A slot is held from the reservation at intake until the slice takes
+the request from the register, so the queue and the register together never
+hold more than ``PortQueueDepth`` pipeline requests. A victim fill is taken
+from its buffer entry when the register is loaded with it, at the earliest
+in the cycle after its read-out.
+
+The ``sm`` field of a slice request is taken from ``sm_id_i`` when the
+request enters the queue or the register. ``sm_id_i`` is a strap that must
+be stable once reset is released, so every request carries its present value,
+the first one after a reset included. The top checks both with assertions.
+
+The SM response leaves from the head of a two-entry output buffer in
+``bxw_l1_resp``. The head and the spare are registers of their own. A
+response is written into the head when the head is empty or taken in that
+cycle and into the spare otherwise, and the spare moves to the head when the
+head is taken. The buffer accepts a response whenever the spare is free.
 
 Unit ports
 ----------

@@ -259,6 +259,7 @@ bool Bench::drain(uint64_t timeout) {
 
 void Bench::final_check() {
   hooks.clear();
+  request_watchers.clear();
   events.clear();
   if (powered_ && rst_n_) drain();
   uint64_t arrivals = 0, fills = 0, kept = 0;

@@ -147,12 +147,16 @@ class SlicePort {
   bool hold_ready = false;
   bool force_ready = false;
   int delivery = -1;
+  // a request held from an earlier cycle, not yet taken
+  bool waiting() const { return last_valid_ && !last_taken_; }
   // responses with these tags wait until a test releases them
   std::set<int> held_tags;
 
   // counters
   uint64_t reads = 0, writes = 0, atomics = 0, fills = 0, fills_kept = 0;
   uint64_t arrivals = 0, credits = 0, acks = 0;
+  // requests in their first cycle on req_valid_o, and those of them that met req_ready_i low
+  uint64_t presented = 0, stalled_on_arrival = 0;
   uint64_t reads_in_flight = 0, max_reads_in_flight = 0;
   uint64_t inv_meets_read = 0, inv_near_fill = 0, late_hints = 0;
   int max_ack_latency = 0;
@@ -343,6 +347,8 @@ class Bench {
   int sm_id = 0;
   Vbxw_l1_top* top = nullptr;
   std::vector<std::function<void()>> hooks;
+  // told of every slice request at its handshake
+  std::vector<std::function<void(int, const Request&)>> request_watchers;
   std::multimap<uint64_t, std::function<void()>> events;
   std::vector<Measurement> measurements;
 

@@ -187,6 +187,10 @@ void SlicePort::sample() {
     Bits bits = from_port(top->req_o[index_]);
     if (last_valid_ && !last_taken_ && bits.w != last_req_.w)
       ERROR("port %d: req_o changed while req_valid_o waited for ready", index_);
+    if (!waiting()) {
+      presented++;
+      if (!ready_now_) stalled_on_arrival++;
+    }
     if (ready_now_) accept(decode_request(bits));
     last_valid_ = true;
     last_taken_ = ready_now_;
@@ -309,6 +313,7 @@ void SlicePort::sample() {
 
 void SlicePort::accept(const Request& request) {
   uint64_t line = line_of(request.addr);
+  for (auto& watcher : bench_.request_watchers) watcher(index_, request);
   if (request.sm != bench_.sm_id)
     ERROR("port %d: request sm field %d, sm_id_i %d", index_, request.sm, bench_.sm_id);
   requested_ = true;

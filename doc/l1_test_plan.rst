@@ -36,7 +36,10 @@ with assertions on and runs from a random initial state (the runner passes
 assertion fails the test. At start-up the harness compares the field
 positions of ``l1_req_t``, ``l1_rsp_t``, ``req_t``, ``rsp_t``, ``inv_t`` and
 ``ack_t`` with the bit tables of the two specifications. ``sm_id_i`` is drawn
-from the seed and held.
+from the seed and held. Only ``l1_sm_id_first_request`` changes it, and only
+while ``rst_ni`` is low, because the specification requires it to be stable out
+of reset. Every slice request seen at a handshake is also passed to the test,
+which can match it against its own list of expected requests.
 
 While ``rst_ni`` is low, every valid, ready, credit and acknowledge output
 must be low, from the second cycle of the first reset and from the first
@@ -226,6 +229,21 @@ expects a hit, a miss or a merge.
        request in the first cycle of ``sm_req_ready_o`` whose port is not ready
        for ``Cfg.Sets`` + 16 cycles
      - Clock and reset
+   * - ``l1_sm_id_first_request``
+     - Eight resets, each after traffic with requests waiting at a port that
+       is not ready. ``sm_id_i`` changes at a random edge while ``rst_ni`` is
+       low, or at the last such edge after a decoy value of inverted bits, and
+       takes the largest SM number of the build, zero, alternating bits and
+       random values. After each reset, loads of each scope, a store and an
+       atomic to lines of every port (one kind first in turn, presented in the
+       first cycle of ``sm_req_ready_o``), a release, an acquire and a
+       system-scope load, with the slice ports always ready, ready at random,
+       or holding the first request for up to ``Cfg.Sets`` + 16 cycles. Then
+       an eviction of hinted lines and random traffic up to the next reset
+     - Clock and reset, Slice requests (``sm`` equal to ``sm_id_i``). Each
+       access after the reset reaches its port exactly once with every field
+       of its kind and the new SM number, the fences send nothing, and every
+       read, write, atomic and victim fill of the period carries that number
    * - ``l1_rsp_hold``
      - Random traffic with ``sm_rsp_ready_i`` low for 3,000 cycles
      - Requests that meet (response port held not ready)
@@ -253,6 +271,21 @@ expects a hit, a miss or a merge.
    * - ``l1_race_two_loads``
      - Five to seven loads of one sector on one read, three system-scope loads
      - Two loads of one sector
+   * - ``l1_slice_port_backpressure``
+     - Every slice port not ready in stretches of 1 to 24 cycles, and with
+       chance one half for 1 to 8 cycles from the first cycle of a request:
+       600 system-scope loads, stores, atomics, fences and bad requests to two
+       lines of each port; eight evictions of a set of lines with one to four
+       hinted sectors each, beside system-scope reads of the same port; 8,000
+       cycles of random traffic. Then the throughput targets with every port
+       always ready
+     - Slice port back-pressure, Ordering, Victim fills, Performance targets.
+       On each line the slice requests equal the accesses in acceptance order
+       (kind, scope, sector or address, mask, data, operation, operands,
+       ``sm``), with none lost or repeated. An eviction with the victim-fill
+       buffer empty sends exactly the hinted sectors of one evicted line. At
+       least a fifth of all requests meet a port that is not ready in their
+       first cycle
    * - ``l1_race_merge_after_response``
      - A second load from four cycles before to three after the first read's
        response, failed or not, with other fills, a busy bank or a held
@@ -392,6 +425,34 @@ it. The figures below are from one ``make test-l1`` run of both builds.
      - 5
      - 5
 
+``l1_slice_port_backpressure`` takes the four throughput figures again after
+its back-pressured traffic, with every slice port ready in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 14 14
+
+   * - Measurement
+     - Target
+     - Large
+     - Small
+   * - ``load_hit_responses_per_cycle_after_stalls``
+     - >= 0.95
+     - 1.000
+     - 1.000
+   * - ``read_misses_in_flight_after_stalls``
+     - 64 / 32
+     - 64
+     - 32
+   * - ``invalidations_sunk_per_cycle_after_stalls``
+     - >= 1
+     - 1.000
+     - 1.000
+   * - ``invalidation_credit_hold_cycles_after_stalls``
+     - <= 8
+     - 6
+     - 6
+
 ``l1_review_victim_epoch`` also reports the number of victim fills it saw
 held across four epoch advances, without a target.
 
@@ -469,7 +530,9 @@ gives no bound from the response to the install at the ports, so
 ``l1_fill_starved_by_stores`` allows 30 cycles. Loads that merge and loads that hit are told apart only
 by the read responses of their sector, so the GPU-scope promise for hits is
 applied only to loads answered without a response of their sector after their
-acceptance. The slice models do not model the slice's capacity, budgets or
-region monitor, and memory keeps its data across a reset. Performance figures
+acceptance. The specification gives no rate for slice requests, so a slice
+request port that sends less than one request per cycle fails a test only
+where it costs one of the targets. The slice models do not model the slice's
+capacity, budgets or region monitor, and memory keeps its data across a reset. Performance figures
 are taken in the two builds only against these models, not against the
 slice's RTL, which the system testbench joins.

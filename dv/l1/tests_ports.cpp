@@ -358,7 +358,7 @@ L1_TEST(l1_slice_port_backpressure) {
   std::vector<int> accesses;
   for (int op : stream) {
     const SmOp& each = bench.sm.ops[static_cast<size_t>(op)];
-    if (is_access(each.req.kind) && !each.must_skip) accesses.push_back(op);
+    if (is_access(each.req.kind) && !each.must_skip && each.seq > 0) accesses.push_back(op);
   }
   auto seq_of = [&](int op) { return bench.sm.ops[static_cast<size_t>(op)].seq; };
   std::sort(accesses.begin(), accesses.end(), [&](int a, int b) { return seq_of(a) < seq_of(b); });

@@ -102,6 +102,16 @@ int AxiMemory::beats_left(uint64_t line) const {
   return count;
 }
 
+int AxiMemory::check_beat_counts() const {
+  for (auto& entry : beats_by_id) {
+    const BeatCount& count = entry.second;
+    if (count.offered != count.taken || count.taken != count.owed)
+      ERROR("axi: id %d owed %llu R beats, %llu presented and %llu taken", entry.first,
+            (unsigned long long)count.owed, (unsigned long long)count.offered, (unsigned long long)count.taken);
+  }
+  return static_cast<int>(beats_by_id.size());
+}
+
 bool AxiMemory::idle() const {
   return reads_.empty() && aw_queue_.empty() && w_queue_.empty() && b_pending_.empty() &&
          !r_valid_ && !b_valid_;
@@ -116,6 +126,9 @@ void AxiMemory::reset() {
   r_valid_ = false;
   b_valid_ = false;
   r_burst_id_ = -1;
+  r_waited_ = false;
+  fill_backed_up_ = false;
+  beats_by_id.clear();
   last_ar_ = Held{};
   last_aw_ = Held{};
   last_w_ = Held{};
@@ -129,6 +142,9 @@ void AxiMemory::pick_r_beat(uint64_t cycle) {
   for (auto& entry : reads_) {
     const ReadBurst& burst = entry.second;
     if (burst.ready_cycle > cycle || burst.sent >= burst.beats) continue;
+    if (burst.atomic && settings.atomic_behind_refusal > 0 && !fill_backed_up_ &&
+        cycle < burst.ready_cycle + static_cast<uint64_t>(settings.atomic_behind_refusal))
+      continue;
     if (!burst.atomic && held_lines_.count(line_of(burst.addr)) && burst.sent == burst.beats - 1)
       continue;
     candidates.push_back(entry.first);
@@ -138,6 +154,15 @@ void AxiMemory::pick_r_beat(uint64_t cycle) {
   if (!settings.interleave && r_burst_id_ >= 0 && reads_.count(r_burst_id_)) {
     const ReadBurst& current = reads_.at(r_burst_id_);
     if (current.ready_cycle <= cycle && current.sent < current.beats) id = r_burst_id_;
+  }
+  if (settings.atomic_behind_refusal > 0 && fill_backed_up_) {
+    std::vector<int> atomics;
+    for (int candidate : candidates)
+      if (reads_.at(candidate).atomic) atomics.push_back(candidate);
+    if (!atomics.empty()) {
+      id = atomics[rng_.range(0, static_cast<int64_t>(atomics.size()) - 1)];
+      atomic_behind_refusal_picks++;
+    }
   }
   ReadBurst& burst = reads_.at(id);
   Beat beat;
@@ -153,6 +178,8 @@ void AxiMemory::pick_r_beat(uint64_t cycle) {
   r_beat_ = beat;
   r_valid_ = true;
   r_burst_id_ = id;
+  r_waited_ = false;
+  beats_by_id[id].offered++;
 }
 
 void AxiMemory::drive(Vbxw_top* top, uint64_t cycle) {
@@ -345,6 +372,7 @@ void AxiMemory::perform_atomic(const WriteBurst& burst, const WBeat& beat, uint6
     read.atomic = true;
     for (int i = 0; i < bytes; i++) read.atomic_data.set(8 * (lane + i), 8, old_bytes[i]);
     reads_[burst.id] = read;
+    beats_by_id[burst.id].owed++;
   }
   write_lines.push_back(line);
   b_pending_.push_back({burst.id, resp,
@@ -412,6 +440,7 @@ void AxiMemory::sample(Vbxw_top* top, uint64_t cycle) {
         burst.resp = 1;
       }
       reads_[id] = burst;
+      beats_by_id[id].owed += static_cast<uint64_t>(burst.beats);
       ar_log.push_back({cycle, line_of(addr)});
       ar_count++;
       reads_per_line[line_of(addr)]++;
@@ -484,10 +513,14 @@ void AxiMemory::sample(Vbxw_top* top, uint64_t cycle) {
   complete_writes(cycle);
 
   // read data
+  if (on_r_cycle) on_r_cycle(cycle, r_valid_, r_valid_ ? r_beat_.id : -1, r_valid_ && top->axi_rready_o);
+  if (r_valid_ && !top->axi_rready_o) r_waited_ = true;
   if (r_valid_ && top->axi_rready_o) {
+    beats_by_id[r_beat_.id].taken++;
     auto found = reads_.find(r_beat_.id);
     if (found != reads_.end()) {
       if (!found->second.atomic) {
+        fill_backed_up_ = r_waited_;
         r_beats++;
         last_r_beat_cycle = cycle;
       }

@@ -28,6 +28,9 @@ struct AxiSettings {
   // an exclusive-okay response must be taken as okay
   double exokay = 0.05;
   bool interleave = true;
+  // when above zero, a ready atomic beat waits up to this many cycles for a fill beat that RREADY
+  // refused and goes right behind it, so that atomic beats meet a backed-up fill path
+  int atomic_behind_refusal = 0;
 };
 
 class AxiMemory {
@@ -75,6 +78,20 @@ class AxiMemory {
   std::map<uint64_t, int> reads_per_line;
   std::vector<uint64_t> write_lines;
   int max_reads_in_flight = 0;
+  uint64_t atomic_behind_refusal_picks = 0;
+
+  // r beats per id: owed by the address handshakes, presented on the channel and taken
+  struct BeatCount {
+    uint64_t owed = 0;
+    uint64_t offered = 0;
+    uint64_t taken = 0;
+  };
+  std::map<int, BeatCount> beats_by_id;
+  // reports every id whose beats were not presented and taken exactly as owed; returns the ids seen
+  int check_beat_counts() const;
+
+  // the r channel at every sample: whether a beat is valid, its id, and whether it was taken
+  std::function<void(uint64_t cycle, bool valid, int id, bool taken)> on_r_cycle;
 
   // port history: address handshakes and last beats, by line
   struct Event {
@@ -172,6 +189,8 @@ class AxiMemory {
   bool r_valid_ = false;
   Beat r_beat_{};
   int r_burst_id_ = -1;
+  bool r_waited_ = false;
+  bool fill_backed_up_ = false;
   bool b_valid_ = false;
   BResp b_current_{};
   bool ar_ready_ = false;

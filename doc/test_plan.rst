@@ -123,7 +123,12 @@ AtomicLoad, AtomicSwap and AtomicCompare and returns the old value on R.
 A test can hold back the last beat of a fill and release it on a chosen
 cycle. A second writer can change memory at the B response of a
 write-through, as a host would, and the reference model records it as a
-write.
+write. The model counts, per ID, the R beats that the address handshakes owe,
+the beats it presents and the beats taken, and a test can read the R channel
+cycle by cycle. On request it holds a ready atomic beat for up to a set number
+of cycles until a fill beat has waited for ``RREADY``, and then presents it
+right behind that beat, so that atomic beats meet a fill path that is backed
+up. With this option off the traffic of every other test is unchanged.
 
 Checks
 ------
@@ -873,6 +878,36 @@ Tests
        cycles
      - System-scope atomics (line removal meeting a store's job); Link
        credits (late acknowledges)
+   * - ``axi_r_atomic_fill_interleave``
+     - Eight SMs (all eight in the small build) keep twice ``Cfg.Mshrs``
+       requests outstanding: read misses of new lines in every set at GPU,
+       system and CTA scope, and system-scope atomics of every operation and
+       size, at most ``Cfg.Mshrs``/32 per SM, on lines of their own that
+       also take a few GPU- and system-scope reads, one request per such
+       line at a time. Memory interleaves beats of every ID, leaves RVALID
+       low in 15% of the cycles between beats, and holds each atomic beat up
+       to 300 cycles until it can present it right behind a refused fill
+       beat. The response ports of every SM, or of a random part of them,
+       are held low for stretches of 150 to 450 cycles every 250 to 700
+       cycles. Fill beats must be refused in at least 100 cycles and at least
+       10 atomic beats presented right behind a refused fill beat. Every
+       response, atomic result and the memory image are checked, every
+       request must make its response valid within the bound below, every ID
+       must have exactly the beats it is owed presented and taken, and the
+       shares of offered beats taken while the read path has room are
+       measured (Measurements)
+     - AXI master, Reads; System-scope atomics; Requests that meet (response
+       port held)
+   * - ``axi_r_backpressure_stream``
+     - Read misses of new lines from eight SMs with twice ``Cfg.Mshrs``
+       requests outstanding, against a memory with a fixed latency of 100
+       cycles that offers a beat in every cycle and never throttles AR, AW or
+       W. Only the response ports throttle the fill path, held low as in
+       ``axi_r_atomic_fill_interleave`` for 200 to 600 cycles every 400 to
+       900 cycles. Beats must be refused in at least 200 cycles of the
+       stretches and offered in at least 2,000 cycles with room. The data of
+       every read and the beat counts per ID are checked
+     - AXI master, Reads; Performance targets (streaming misses)
    * - ``assertion_sm_field``
      - A request whose ``sm`` differs from its port must fire an RTL assertion
        and still be answered on its port
@@ -1098,6 +1133,48 @@ reported.
        inclusive mode, so that every miss evicts a tracked line, and
        invalidations per cycle
      - at least 0.85
+   * - ``axi_r_atomic_fill_interleave``
+     - R beats taken per beat offered in cycles with room in the read path,
+       all beats and atomic beats alone; the longest read and atomic in
+       cycles outside the stretches and the bound B are reported
+     - at least 0.85 each
+   * - ``axi_r_backpressure_stream``
+     - R beats taken per beat offered in cycles with room in the read path;
+       R beats per cycle over the run are reported
+     - at least 0.85
+
+Read channel under back-pressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification lets ``RREADY`` be low at any time, so the two ``axi_r_``
+tests judge the read channel only in cycles in which the read path has room.
+Seen at the ports, that is a cycle in which every response port is ready and
+every fill whose last beat was taken more than 13 cycles earlier has made the
+response of its read valid (13 cycles is the first response of
+``order_merged_reads``). A fill that takes longer only removes cycles from the
+count. The streaming target asks for 0.85 R beats accepted per cycle from a
+memory that never throttles, with every response port ready. In a cycle with
+room the slice is in that situation, so it must take at least 0.85 of the
+beats offered in such cycles. An atomic beat needs no room in the fill path,
+so the same share applies to atomic beats alone.
+
+In ``axi_r_atomic_fill_interleave`` each request must make its response valid
+within B cycles after its acceptance, not counting the cycles of the
+stretches, with R = 2 x ``Cfg.Mshrs`` requests outstanding at most and *b*
+beats per line::
+
+  B = 150 + R / 0.85 + (80 + 60 + 300) + R x b / (0.85 x 0.85) + R
+
+The terms are the pipeline (the unloaded hit latency of 10, the first response
+13 cycles after the last beat, the removal of an atomic's line with one
+invalidation of its own SM, and one retry through arbitration of 97 cycles,
+150 in all), the address handshakes of every request ahead of it with
+``ARREADY`` and ``AWREADY`` drawn high in 85% of the cycles, the memory's
+longest read latency, the R and B latency of an atomic and the time that
+memory may hold an atomic beat, every beat that can be ahead of it on the
+channel at 0.85 beats taken per beat offered with RVALID high in 85% of the
+cycles, and the responses queued at the end of a stretch, one per cycle. This
+gives 2,564 cycles in the large build and 2,285 in the small one.
 
 Unit testbenches
 ----------------

@@ -223,18 +223,19 @@ module bxw_mem
   assign axi_arcache_o = CacheModifiable;
   assign axi_arprot_o = 3'b000;
 
-  // read data slice, atomic beats bypass it
+  // read data slice, atomic beats go around it
   read_beat_t r_head;
   logic r_full;
   logic r_empty;
   logic r_atomic;
   logic r_push;
 
-  // rready follows the id of the beat, so an atomic beat never waits behind fills. The takes
-  // are decoded beside rready rather than from it, so that its net drives the port alone.
+  // rready is the room in the slice alone, so that no input reaches the port, and an atomic
+  // beat waits while the slice is full like a fill beat. The takes are decoded beside rready
+  // rather than from it, so that its net drives the port alone.
   assign r_atomic = axi_rid_i >= AtomicIdBase;
-  assign axi_rready_o = live_q && (r_atomic || !r_full);
-  assign r_push = axi_rvalid_i && live_q && !r_atomic && !r_full;
+  assign axi_rready_o = live_q && !r_full;
+  assign r_push = axi_rvalid_i && live_q && !r_full && !r_atomic;
 
   // verilator lint_off PINCONNECTEMPTY
   bxw_fifo #(
@@ -276,7 +277,7 @@ module bxw_mem
   logic [AxiDataWidth-1:0] atomic_w_data;
   logic [AxiStrbWidth-1:0] atomic_w_strb;
 
-  assign r_atomic_take = axi_rvalid_i && live_q && r_atomic;
+  assign r_atomic_take = axi_rvalid_i && live_q && !r_full && r_atomic;
   assign b_atomic = axi_bid_i >= AtomicIdBase;
   assign b_atomic_take = axi_bvalid_i && axi_bready_o && b_atomic;
 
@@ -711,6 +712,11 @@ module bxw_mem
   a_shadow_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(shadow_count_q) <= OrderDepth + SliceDepth);
+
+  // every beat taken at the pins goes to exactly one of the slice and the atomics
+  a_r_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (r_push || r_atomic_take) == (axi_rvalid_i && axi_rready_o) && !(r_push && r_atomic_take));
 
   // an atomic returns one read beat
   a_atomic_single_beat :

@@ -22,6 +22,7 @@ module tb_mem;
   localparam int unsigned MaxBeats = 8;
   localparam int unsigned AtomicIdBase = 128;
   localparam int unsigned AtomicSlots = 8;
+  localparam int unsigned ReadSliceDepth = 2;
   localparam logic [1:0] Incr = 2'b01;
   localparam logic [1:0] Wrap = 2'b10;
   localparam logic [1:0] RespOkay = 2'b00;
@@ -392,6 +393,7 @@ module tb_mem;
   bit aw_hold;
   bit w_hold;
   bit atomic_hold;
+  int fill_beats_allowed;
   bit model_on;
   int w_beat;
 
@@ -418,7 +420,12 @@ module tb_mem;
   int mshr_w_stalls;
   int atomic_stalls;
   int atomic_behind_write;
-  int atomic_beat_past_full;
+  int atomic_beat_held_full;
+
+  // fill beats in the read slice, and whether the slice was out of reset at the last edge
+  int read_slice_count;
+  bit slice_live;
+  bit atomic_refused;
 
   // write addresses taken by the slice and not yet on axi, per source
   int atomic_waiting;
@@ -443,6 +450,8 @@ module tb_mem;
     read_pending.delete();
     response_pending.delete();
     w_beat = 0;
+    read_slice_count = 0;
+    atomic_refused = 0;
     atomic_waiting = 0;
     write_waiting = 0;
     same_source_run = 0;
@@ -800,11 +809,25 @@ module tb_mem;
     if (wvalid && !wready) w_stalls++;
     pair_writes();
 
-    // read beats, atomic ones never refused
+    // rready is high exactly while the read slice has room, whatever the beat, so an atomic
+    // beat is refused only while the slice is full
+    check(rready == (slice_live && read_slice_count < ReadSliceDepth), $sformatf(
+          "rready %0d with %0d of %0d fill beats in the read slice",
+          rready,
+          read_slice_count,
+          ReadSliceDepth
+          ));
+    check(r_valid == (read_slice_count > 0), $sformatf(
+          "r_valid %0d with %0d fill beats in the read slice", r_valid, read_slice_count));
     if (rvalid && rid >= AtomicIdBase) begin
-      check(rready, $sformatf("atomic read beat %0d refused", rid));
-      if (dut.r_full) atomic_beat_past_full++;
+      if (!rready) begin
+        atomic_refused = 1;
+      end else if (atomic_refused) begin
+        atomic_beat_held_full++;
+        atomic_refused = 0;
+      end
     end
+    read_slice_count += int'(rvalid && rready && rid < AtomicIdBase) - int'(r_valid && r_ready);
     if (rvalid && rready) begin
       if (rid >= AtomicIdBase) begin
         int id;
@@ -822,7 +845,8 @@ module tb_mem;
         earlier = 0;
         for (int j = 0; j < i; j++) if (read_pending[j].id == read_pending[i].id) earlier = 1;
         if (!earlier && read_pending[i].due <= cycle &&
-            !(atomic_hold && read_pending[i].id >= AtomicIdBase)) begin
+            !(atomic_hold && read_pending[i].id >= AtomicIdBase) &&
+            !(fill_beats_allowed == 0 && read_pending[i].id < AtomicIdBase)) begin
           eligible.push_back(i);
         end
       end
@@ -831,6 +855,7 @@ module tb_mem;
         pick = eligible[$urandom_range(eligible.size()-1)];
         read_presented = read_pending[pick];
         read_pending.delete(pick);
+        if (read_presented.id < AtomicIdBase && fill_beats_allowed > 0) fill_beats_allowed--;
         rvalid <= 1'b1;
         rid <= read_presented.id;
         rdata <= read_presented.data;
@@ -1035,6 +1060,7 @@ module tb_mem;
       memory_side();
       mshr_requests();
     end
+    slice_live = rst_n;
     cycle++;
   end
 
@@ -1083,6 +1109,8 @@ module tb_mem;
     model_on = 0;
     model_clear();
     {aw_hold, w_hold, atomic_hold} = '0;
+    fill_beats_allowed = -1;
+    slice_live = 0;
     set_ready(100, 100, 100, 100, 100);
     {ar_valid, aw_valid, w_valid, amo_valid, r_ready, psel, penable, pwrite} = '0;
     {awready, wready, arready, bvalid, rvalid} = '0;
@@ -1243,6 +1271,31 @@ module tb_mem;
     atomic_hold = 0;
     wait_idle(2000, "full atomic table");
 
+    // an atomic read beat waits behind a full read slice and is taken once a fill beat leaves
+    begin
+      int held;
+      int id;
+      held = atomic_beat_held_full;
+      set_ready(100, 100, 100, 0, 100);
+      fill_beats_allowed = ReadSliceDepth;
+      atomic_hold = 1;
+      void'(new_read());
+      void'(new_atomic(AmoAdd, AmoSize32, 0, OrderReadFirst, FaultNone, 0));
+      id = atomic_jobs[0].id;
+      repeat (80) @(negedge clk);
+      check(read_slice_count == ReadSliceDepth && !rvalid, $sformatf(
+            "%0d fill beats in the read slice with the mshr port held", read_slice_count));
+      atomic_hold = 0;
+      repeat (40) @(negedge clk);
+      check(rvalid && rid == AxiIdWidth'(AtomicIdBase + id) && !rready, "atomic beat not held");
+      check(atomic_expect.exists(id) && !atomic_expect[id].read_seen && !amo_done_valid,
+            "atomic beat taken past a full read slice");
+      set_ready(100, 100, 100, 100, 100);
+      fill_beats_allowed = -1;
+      wait_idle(2000, "atomic beat behind a full read slice");
+      check(atomic_beat_held_full > held, "atomic beat held by the full read slice not counted");
+    end
+
     // neither source of write addresses starves the other
     longest_run = 0;
     for (int i = 0; i < 24; i++) begin
@@ -1347,7 +1400,8 @@ module tb_mem;
     check(aw_stalls > 0 && w_stalls > 0, "back-pressure on axi");
     check(mshr_aw_stalls > 0 && mshr_w_stalls > 0 && atomic_stalls > 0,
           "back-pressure to the mshr");
-    check(atomic_behind_write > 0 && atomic_beat_past_full > 0, "order cases");
+    check(atomic_behind_write > 0, "order cases");
+    check(atomic_beat_held_full > 0, "no atomic read beat waited for the read slice");
 
     $display("reads %0d, line writes %0d, sector writes %0d %0d %0d %0d, atomics %0d", reads_done,
              line_writes, sector_writes[0], sector_writes[1], sector_writes[2], sector_writes[3],
@@ -1357,8 +1411,8 @@ module tb_mem;
              together);
     $display("faults r %0d b %0d, stalls aw %0d w %0d mshr aw %0d w %0d amo %0d", read_faults,
              response_faults, aw_stalls, w_stalls, mshr_aw_stalls, mshr_w_stalls, atomic_stalls);
-    $display("atomic aw behind a write %0d, atomic beat past a full read slice %0d, errors %0d",
-             atomic_behind_write, atomic_beat_past_full, errors);
+    $display("atomic aw behind a write %0d, atomic beat held by a full read slice %0d, errors %0d",
+             atomic_behind_write, atomic_beat_held_full, errors);
     if (errors != 0) $fatal(1, "FAILED");
     $display("PASSED");
     $finish;

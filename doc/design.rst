@@ -542,6 +542,22 @@ is fed by a two-entry queue whose head is a register, so ``axi_wdata_o``,
 head from the second entry, or from the incoming beat when the second entry is
 empty, and the handshake is that of a plain two-entry FIFO.
 
+Read beats reach ``bxw_mshr`` through a two-entry slice. ``axi_rready_o`` is
+high while the slice has room and is decoded from the slice count and the
+reset state alone, so no input of ``bxw_mem`` reaches it. A beat with an RID of
+128 or more belongs to an AXI5 atomic. It is taken in the same cycles as a
+fill beat but goes around the slice to the atomic table of ``bxw_mem``, which
+registers it and finds its entry in the next cycle. The table holds an entry
+for every atomic in flight and never refuses a beat, so an atomic beat waits
+only while the slice is full, and a fill or atomic beat is taken in every
+cycle in which the slice has room.
+
+An atomic beat that waits at the port also holds back the beats behind it,
+because the memory keeps it until ``RREADY`` is high. This cannot deadlock.
+The slice drains into the R queue of ``bxw_mshr``, whose beats wait only for
+the drain of their entry and for the fill port of ``bxw_data``, and neither of
+these waits for an AXI5 atomic to complete.
+
 The register file registers ``PRDATA`` and ``PSLVERR`` at the end of the setup
 phase from the address that the master holds into the access phase, so no APB
 output depends on an input in the same cycle. A ``COUNTER_LO`` read arms the

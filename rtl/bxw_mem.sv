@@ -133,6 +133,7 @@ module bxw_mem
 );
 
   localparam int unsigned SliceDepth = 2;
+  localparam int unsigned SliceCountWidth = $clog2(SliceDepth + 1);
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned BeatCountWidth = $clog2(beats_per_line(Cfg));
   localparam logic [7:0] LineBeats = 8'(beats_per_line(Cfg) - 1);
@@ -229,13 +230,26 @@ module bxw_mem
   logic r_empty;
   logic r_atomic;
   logic r_push;
+  logic r_pop;
+  logic [SliceCountWidth-1:0] r_count;
+  logic rready_q;
 
-  // rready is the room in the slice alone, so that no input reaches the port, and an atomic
-  // beat waits while the slice is full like a fill beat. The takes are decoded beside rready
-  // rather than from it, so that its net drives the port alone.
+  // rready is a register loaded with the room that the slice will have, so that no input
+  // reaches the port and the fanout of live_q stays off it. An atomic beat therefore waits
+  // while the slice is full, like a fill beat. The takes are decoded from live_q and the
+  // slice, which rready_q equals, so that the register drives the port alone.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q <= 1'b0;
+    end else begin
+      rready_q <= 32'(r_count) + 32'(r_push) - 32'(r_pop) < SliceDepth;
+    end
+  end
+
   assign r_atomic = axi_rid_i >= AtomicIdBase;
-  assign axi_rready_o = live_q && !r_full;
+  assign axi_rready_o = rready_q;
   assign r_push = axi_rvalid_i && live_q && !r_full && !r_atomic;
+  assign r_pop = r_valid_o && r_ready_i;
 
   // verilator lint_off PINCONNECTEMPTY
   bxw_fifo #(
@@ -247,10 +261,10 @@ module bxw_mem
       .push_i       (r_push),
       .data_i       ('{id: axi_rid_i, data: axi_rdata_i, resp: axi_rresp_i, last: axi_rlast_i}),
       .full_o       (r_full),
-      .pop_i        (r_valid_o && r_ready_i),
+      .pop_i        (r_pop),
       .data_o       (r_head),
       .empty_o      (r_empty),
-      .count_o      (),
+      .count_o      (r_count),
       .almost_full_o()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -713,7 +727,10 @@ module bxw_mem
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(shadow_count_q) <= OrderDepth + SliceDepth);
 
-  // every beat taken at the pins goes to exactly one of the slice and the atomics
+  // rready is the room in the slice, and every beat taken at the pins goes to exactly one of
+  // the slice and the atomics
+  a_rready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rready_o == (live_q && !r_full));
   a_r_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (r_push || r_atomic_take) == (axi_rvalid_i && axi_rready_o) && !(r_push && r_atomic_take));

@@ -543,14 +543,15 @@ head from the second entry, or from the incoming beat when the second entry is
 empty, and the handshake is that of a plain two-entry FIFO.
 
 Read beats reach ``bxw_mshr`` through a two-entry slice. ``axi_rready_o`` is
-high while the slice has room and is decoded from the slice count and the
-reset state alone, so no input of ``bxw_mem`` reaches it. A beat with an RID of
-128 or more belongs to an AXI5 atomic. It is taken in the same cycles as a
-fill beat but goes around the slice to the atomic table of ``bxw_mem``, which
-registers it and finds its entry in the next cycle. The table holds an entry
-for every atomic in flight and never refuses a beat, so an atomic beat waits
-only while the slice is full, and a fill or atomic beat is taken in every
-cycle in which the slice has room.
+high while the slice has room. It leaves a register of its own, which is loaded
+at every edge with the room that the slice will have in the next cycle (low in
+the first cycle after reset), so no input of ``bxw_mem`` reaches the port. A
+beat with an RID of 128 or more belongs to an AXI5 atomic. It is taken in the
+same cycles as a fill beat but goes around the slice to the atomic table of
+``bxw_mem``, which registers it and finds its entry in the next cycle. The
+table holds an entry for every atomic in flight and never refuses a beat, so an
+atomic beat waits only while the slice is full, and a fill or atomic beat is
+taken in every cycle in which the slice has room.
 
 An atomic beat that waits at the port also holds back the beats behind it,
 because the memory keeps it until ``RREADY`` is high. This cannot deadlock.

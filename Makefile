@@ -120,8 +120,9 @@ pnr-block-%:
 	  { tail -20 $(PNR_BUILD)/$*/synth.out; exit 1; }
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk BLOCK=$* DESIGN_TOP=$(PNR_TOP_$*) NUM_CORES=$(PNR_CORES_$*) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	@# the reset synchronizer drives the clears of the block, so it is proved alone first
 	$(EQUIV_RUN) --top $(PNR_TOP_$*) --threads $(PNR_CORES_$*) --hints $(PNR_BUILD)/$*/synth/stages \
-	  $(PNR_FILES_$*) $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/equiv
+	  --apart bxw_reset_sync $(PNR_FILES_$*) $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/equiv
 
 # gate-level checks on the synthesized small build, with the kit's cell models
 # and the macro models of dv/gate

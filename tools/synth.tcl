@@ -28,7 +28,7 @@ set_port_buffer BUFx2_ASAP7_75t_R
 set_thread_count $threads
 
 read_sdc $sdc_file
-synthesize -stages $out_dir/stages
+synthesize -effort high -stages $out_dir/stages
 
 # reports
 report_results > $out_dir/results.txt

@@ -1524,12 +1524,12 @@ and the README.
      - Small
    * - Lines
      - at least 90%
-     - 99.9% (1,439 of 1,441)
-     - 99.9% (1,439 of 1,441)
+     - 99.9% (1,440 of 1,442)
+     - 99.9% (1,440 of 1,442)
    * - Branches
      - at least 90%
-     - 99.0% (1,248 of 1,260)
-     - 99.4% (1,254 of 1,262)
+     - 99.3% (1,253 of 1,262)
+     - 99.5% (1,258 of 1,264)
    * - Cover points reached
      - every point, or listed
      - 35 of 36
